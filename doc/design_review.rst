@@ -1,0 +1,163 @@
+.. ============================================================================
+.. design_review.rst : design review findings and their coverage
+.. ============================================================================
+
+==========================================
+Congaree-HN Coherent Home Node: Review
+==========================================
+
+1 Review of the plan
+====================
+
+The plan was reviewed before design by readers who had no part in it. Each
+finding below names the failing case, its severity, the fix now in the
+design, and the test or run that covers it. "Not yet" means that no test of
+the project covers the finding yet, and the known-issues list says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The scrubber clears the bit of a UQ owner that dropped its line, which
+       reads as poison, so the next reader gets an error.
+     - wrong response, then hang
+     - Outside fencing, removing a UQ owner or the last presence bit writes INV.
+     - not yet
+   * - 2
+     - A snoop miss of an earlier transaction sends an update op to a way
+       that was written INV and then reallocated to another line.
+     - data corruption
+     - A way recorded by a live transaction stays pinned until it retires.
+       Update ops carry the tag, checked by assertion.
+     - not yet
+   * - 3
+     - An Upgrade meets OW with the requester absent and gets a dataless
+       Comp, losing the owner's dirty data.
+     - data corruption
+     - Upgrade on OW with R absent is served as ReadUnique.
+     - not yet
+   * - 4
+     - A CleanShared completes while an earlier write-back of the line is
+       still before its BRESP.
+     - data corruption for non-coherent readers
+     - Maintenance Comp waits for the BRESP of every outstanding write to
+       the line.
+     - not yet
+   * - 5
+     - A write-back or an owner snoop of a fenced cluster leaves no poison,
+       so a reader gets stale memory with a good response.
+     - data corruption
+     - The transaction sends an update op that poisons the line.
+     - not yet
+   * - 6
+     - A fenced cluster's transaction frees its tracker index while its read
+       is outstanding, and the late data fills another transaction's line.
+     - data corruption
+     - A fenced cluster's transaction keeps its entry until every response
+       it waits for has arrived.
+     - not yet
+   * - 7
+     - Clusters rejoin an empty snoop filter after a block reset with lines
+       still cached.
+     - data corruption
+     - After reset every cluster is fenced until its ``coh_req`` is seen low.
+     - not yet
+   * - 8
+     - A set full of poisoned entries makes misses replay forever.
+     - deadlock
+     - Such a miss gets error 10 and a syndrome entry.
+     - not yet
+   * - 9
+     - Failed allocations poll through the replay queue and block
+       admission.
+     - performance, hang risk
+     - They park and are woken by a retirement on their set or a free
+       internal entry.
+     - not yet
+   * - 10
+     - One probe per set visit leaves more than 10% stale bits.
+     - target missed
+     - A probe queries every holder of every valid unpinned entry of the set.
+     - not yet
+   * - 11
+     - Miss latency reached six cycles with no margin.
+     - target at risk
+     - The decide stage loads the AR output register.
+     - not yet
+   * - 12
+     - Four internal entries block back-invalidations and probes.
+     - performance
+     - One eighth of the tracker is internal, with a per-cluster quota.
+     - not yet
+   * - 13
+     - Admission before bank arbitration saturates the snoop filter.
+     - performance
+     - Bank-aware admission and four banks.
+     - not yet
+   * - 14
+     - The platform macro models OR data into old data and model the register
+       file as one-port, so clears are lost in simulation.
+     - simulation wrong
+     - The wrappers carry the project's own models with plain overwrite.
+     - not yet
+
+2 Second review of the plan
+===========================
+
+A second reading of the plan raised the cases below. Each row gives the
+case, the decision taken, and its coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 26 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A woken request waits in the replay queue while its line, no longer
+       pinned, is chosen as a victim, so the replay reads stale memory.
+     - data corruption
+     - A retiring entry hands its pinned way to its successor on the line. A
+       replay that meets a claim in the pipe retries behind the claimer.
+     - not yet
+   * - R2
+     - Fencing a reader of an OW line writes INV, and the owner's O copy is
+       no longer tracked.
+     - data corruption
+     - A fenced requester's transaction removes only that requester.
+     - not yet
+   * - R3
+     - An Upgrade by a sharer of OW invalidates the owner's dirty copy, then
+       the requester is fenced before CompAck.
+     - data loss
+     - The owner gets SnpUnique and its data is held in the buffer, then
+       written to memory if the requester is fenced.
+     - not yet
+   * - R4
+     - A back-invalidation whose dirty owner times out leaves no poison,
+       because the way already holds the new line.
+     - data corruption
+     - An owned victim stays in its way until its owner answers, and is
+       poisoned in place on a timeout.
+     - not yet
+   * - R5
+     - Clearing the last sharer of a poisoned line writes INV and erases the
+       poison.
+     - data corruption
+     - Poisoned entries are exempt from the last-bit rule.
+     - not yet
+   * - R6
+     - Poisoned entries fill a set and give healthy clusters errors on lines
+       the fenced cluster never held.
+     - loss of service
+     - No fix yet. Listed as a known issue.
+     - not yet

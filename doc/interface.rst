@@ -1,0 +1,666 @@
+.. ============================================================================
+.. interface.rst : Congaree-HN interface specification
+.. ============================================================================
+
+===========================================
+Congaree-HN Coherent Home Node: Interface
+===========================================
+
+1 Function
+==========
+
+Congaree-HN is the home node and point of coherence for one quarter of
+physical memory. Coherent clusters send requests for 64-byte lines on their
+own set of channels. The block looks each line up in a snoop filter, snoops
+the clusters that hold it, returns data and completions, and reads and writes
+memory through one 256-bit AXI4 master. It caches no data of its own. Four
+instances sit side by side, and the instance number comes from a strap.
+
+The snoop filter is inclusive of the cluster caches. Every line that a
+cluster holds has an entry with the cluster's presence bit set, but a bit may
+stay set after the cluster has silently dropped a clean line (a stale bit).
+A background scrubber and the snoop responses clear stale bits.
+
+The block has one clock, ``clk`` (333 MHz), and one active-low asynchronous
+reset, ``rst_n``. Everything in this document is synchronous to ``clk``.
+
+2 Parameters
+============
+
+The build parameters below are set by the defines ``CGHN_N_CLUSTERS``,
+``CGHN_SF_SETS``, ``CGHN_SF_WAYS`` and ``CGHN_TRK_DEPTH``. Every width of the
+interface follows from them.
+
+=================  =======  ===========  ==========================================
+Parameter          Default  Range        Meaning
+=================  =======  ===========  ==========================================
+``N_CLUSTERS``     6        2 to 16      coherent clusters, one port set each
+``SF_SETS``        2048     256 to 4096  snoop filter sets, a power of two
+``SF_WAYS``        8        4 to 16      snoop filter ways, a power of two
+``TRK_DEPTH``      64       16 to 128    tracker entries, a power of two
+=================  =======  ===========  ==========================================
+
+The derived values that a user sees are listed next.
+
+==================  ===========================  ===================================
+Name                Value at default             Rule
+==================  ===========================  ===================================
+``CL_W``            3                            clog2(N_CLUSTERS), at least 1
+``TRK_W``           6                            clog2(TRK_DEPTH), tracker index width
+``WAY_W``           3                            clog2(SF_WAYS)
+``TXID_W``          6                            cluster transaction ID width
+``INT_DEPTH``       8                            TRK_DEPTH/8, at least 2
+``REQ_DEPTH``       56                           TRK_DEPTH minus INT_DEPTH
+==================  ===========================  ===================================
+
+3 Address map
+=============
+
+Physical addresses are 40 bits. Bits 5:0 are the byte offset in the line and
+bits 7:6 select the instance, so consecutive lines go to consecutive
+instances. An instance serves the addresses whose bits 7:6 equal its strap
+``soc_hn_instance``. Inside the block a line is named by its line number,
+bits 39:8 (32 bits). The snoop filter set is the low ``clog2(SF_SETS)`` bits
+of the line number, and the tag is the rest.
+
+4 Ports
+=======
+
+The ports are listed in the table below. Per-cluster valid and credit signals
+are packed vectors indexed by cluster number, and flits are unpacked arrays
+``[N_CLUSTERS]`` of the packed flit types of section 5. The types are defined
+in ``rtl/cghn_pkg.sv``.
+
+======================  ====  ======================  =====================================
+Port                    Dir   Type                    Description
+======================  ====  ======================  =====================================
+``clk``                 in    logic                   clock
+``rst_n``               in    logic                   asynchronous reset, active low
+``soc_hn_instance``     in    [1:0]                   instance strap, static
+``cl_hn_coh_req``       in    [N-1:0]                 cluster asks to join coherency
+``hn_cl_coh_ack``       out   [N-1:0]                 cluster is coherent
+``cl_hn_req_valid``     in    [N-1:0]                 REQ flit valid
+``cl_hn_req_flit``      in    req_flit_t [N]          REQ flit
+``hn_cl_req_credit``    out   [N-1:0]                 REQ credit return, one per cycle
+``cl_hn_srsp_valid``    in    [N-1:0]                 SRSP flit valid
+``cl_hn_srsp_flit``     in    srsp_flit_t [N]         SRSP flit
+``hn_cl_srsp_credit``   out   [N-1:0]                 SRSP credit return
+``cl_hn_wdat_valid``    in    [N-1:0]                 WDAT flit valid
+``cl_hn_wdat_flit``     in    wdat_flit_t [N]         WDAT flit
+``hn_cl_wdat_credit``   out   [N-1:0]                 WDAT credit return
+``hn_cl_snp_valid``     out   [N-1:0]                 SNP flit valid
+``hn_cl_snp_flit``      out   snp_flit_t [N]          SNP flit
+``cl_hn_snp_credit``    in    [N-1:0]                 SNP credit return
+``hn_cl_rsp_valid``     out   [N-1:0]                 RSP flit valid
+``hn_cl_rsp_flit``      out   rsp_flit_t [N]          RSP flit
+``cl_hn_rsp_credit``    in    [N-1:0]                 RSP credit return
+``hn_cl_dat_valid``     out   [N-1:0]                 DAT flit valid
+``hn_cl_dat_flit``      out   dat_flit_t [N]          DAT flit
+``cl_hn_dat_credit``    in    [N-1:0]                 DAT credit return
+``hn_axi_ar*``          out   AXI4                    read address: valid, id, addr, len, size, burst
+``axi_hn_arready``      in    logic                   read address ready
+``axi_hn_r*``           in    AXI4                    read data: valid, id, data, resp, last
+``hn_axi_rready``       out   logic                   read data ready
+``hn_axi_aw*``          out   AXI4                    write address: valid, id, addr, len, size, burst
+``axi_hn_awready``      in    logic                   write address ready
+``hn_axi_w*``           out   AXI4                    write data: valid, data, strb, last
+``axi_hn_wready``       in    logic                   write data ready
+``axi_hn_b*``           in    AXI4                    write response: valid, id, resp
+``hn_axi_bready``       out   logic                   write response ready
+``apb_hn_p*``           in    APB                     psel, penable, pwrite, paddr[11:0], pwdata[31:0]
+``hn_apb_p*``           out   APB                     prdata[31:0], pready, pslverr
+``hn_soc_irq``          out   logic                   interrupt, active high, level
+======================  ====  ======================  =====================================
+
+5 Cluster channels
+==================
+
+5.1 Channels
+------------
+
+Each cluster has six channels, three in each direction. A flit is
+transferred in a cycle where its valid bit is high. Every channel is credited
+by its receiver, and a sender never sends without a credit. Each channel is in
+order on its own, and there is no ordering between channels.
+
+=========  ================  ===========================================================
+Channel    Direction         Carries
+=========  ================  ===========================================================
+REQ        cluster to home   requests, with the cluster's transaction ID
+SRSP       cluster to home   snoop responses and CompAck
+WDAT       cluster to home   write-back data and snoop data, two beats a line
+SNP        home to cluster   snoops
+RSP        home to cluster   completions, write grants and error responses
+DAT        home to cluster   read data with its completion, two beats a line
+=========  ================  ===========================================================
+
+5.2 Flit fields
+---------------
+
+The flits are packed structs, first field at the most significant end. Every
+header carries one even parity bit: the XOR of every header bit, the parity
+bit included, is zero. The 256-bit data field of WDAT and DAT is not covered.
+
+The REQ flit is given first.
+
+=============  =======  ===========================================================
+Field          Width    Meaning
+=============  =======  ===========================================================
+``op``         4        request type, section 6.1; codes 8 to 15 are illegal
+``txn_id``     6        cluster transaction ID
+``addr``       40       line address, bits 5:0 zero
+``parity``     1        header parity
+=============  =======  ===========================================================
+
+The SRSP flit carries a snoop response or a CompAck.
+
+=============  =======  ===========================================================
+Field          Width    Meaning
+=============  =======  ===========================================================
+``op``         2        0 snoop response, 1 snoop response with data, 2 CompAck
+``trk_idx``    TRK_W    tracker index from the snoop or the response
+``way``        WAY_W    way from the snoop ID, zero for CompAck
+``state``      3        cluster state after the snoop: 0 I, 1 S, 2 E, 3 M, 4 O
+``parity``     1        header parity
+=============  =======  ===========================================================
+
+The WDAT flit carries one 32-byte beat of write-back or snoop data.
+
+=============  =======  ===========================================================
+Field          Width    Meaning
+=============  =======  ===========================================================
+``trk_idx``    TRK_W    tracker index from the write grant or the snoop
+``beat``       1        0 for bytes 31:0, 1 for bytes 63:32, sent in that order
+``state``      2        0 invalid, 1 clean, 2 dirty; equal on both beats
+``parity``     1        header parity
+``data``       256      beat data
+=============  =======  ===========================================================
+
+The SNP flit carries one snoop. Its snoop ID is the pair of tracker index and
+way.
+
+=============  =======  ===========================================================
+Field          Width    Meaning
+=============  =======  ===========================================================
+``op``         3        snoop type, section 7.1
+``trk_idx``    TRK_W    tracker index of the snooping transaction
+``way``        WAY_W    snoop filter way, meaningful for SnpQuery only
+``addr``       40       line address
+``parity``     1        header parity
+=============  =======  ===========================================================
+
+The RSP flit carries a dataless response.
+
+=============  =======  ===========================================================
+Field          Width    Meaning
+=============  =======  ===========================================================
+``op``         2        0 Comp, 1 write grant, 2 error
+``txn_id``     6        the request's transaction ID
+``trk_idx``    TRK_W    tracker index for the CompAck or the write data
+``grant``      2        granted state: 0 I, 1 SC, 2 UC, 3 UD
+``err``        4        error code, section 9.2; zero unless ``op`` is error
+``parity``     1        header parity
+=============  =======  ===========================================================
+
+The DAT flit carries one beat of CompData.
+
+=============  =======  ===========================================================
+Field          Width    Meaning
+=============  =======  ===========================================================
+``txn_id``     6        the request's transaction ID
+``trk_idx``    TRK_W    tracker index for the CompAck
+``beat``       1        beat number, beat 0 first
+``grant``      2        granted state: 1 SC, 2 UC, 3 UD
+``parity``     1        header parity
+``data``       256      beat data
+=============  =======  ===========================================================
+
+5.3 Credits
+-----------
+
+A credit is returned as a one-cycle pulse on the channel's credit signal and
+stands for one flit. The home grants its upstream credits, starting in the
+cycle after it raises ``coh_ack``. It grants 4 REQ credits, 4 SRSP credits and
+4 WDAT credits (one WDAT credit is one beat), one pulse a cycle on each
+channel, and returns each credit once the flit has left its input buffer. The
+cluster grants the downstream credits in the same way after it sees
+``coh_ack`` high. It must grant at least one and at most 15 on each of SNP,
+RSP and DAT, and each DAT beat takes one credit.
+
+When ``coh_ack`` falls, for a leave or a fence, both sides set every count
+to zero and the home ignores credit pulses until the next join. A block reset
+clears every count.
+
+The cluster must accept every snoop independently of its own requests, and
+return SNP credits without waiting for any response from the home, or the
+block can deadlock. A DAT or RSP credit must likewise never wait on a snoop.
+
+6 Requests and responses
+========================
+
+6.1 Request types
+-----------------
+
+The request types are given in the table below with the response that ends
+each one.
+
+====  =====================  =====================================================  ==========================
+Code  Request                Use                                                    Final response
+====  =====================  =====================================================  ==========================
+0     ReadShared             read a line to hold it shared or unique clean          CompData SC or UC
+1     ReadUnique             read a line to write it                                CompData UC or UD
+2     Upgrade                make a shared copy unique                              Comp UC or UD, or CompData
+3     WriteBackFull          write a dirty line back and drop it                    write grant
+4     Evict                  optional notice of a dropped clean line                Comp
+5     CleanShared            make memory up to date, holders may keep copies        Comp
+6     CleanInvalid           make memory up to date and remove every copy           Comp
+7     MakeInvalid            remove every copy, discarding dirty data               Comp
+====  =====================  =====================================================  ==========================
+
+An Upgrade whose requester no longer holds the line in the snoop filter is
+served as a ReadUnique and ends with CompData. A cluster that sent an Upgrade
+must therefore accept either answer.
+
+Any request can instead end with an error response (RSP ``op`` 2), which is
+final and carries the error code of section 9.2. After an error the cluster
+must treat the line as not held by it.
+
+6.2 Transaction IDs
+-------------------
+
+A transaction ID is in use from the cycle the request is accepted until the
+home sends the final response. A request that arrives with an ID in use is
+refused with a duplicate-ID error, and the live transaction with that ID is
+not affected. The error response carries the duplicate's ID, so a cluster
+must take an error with code 5 as the answer to the duplicate. Later messages
+of a transaction (CompAck, write data) carry the tracker index from the
+response, so the cluster may reuse its ID as soon as it has the final
+response.
+
+6.3 Reads and CompAck
+---------------------
+
+ReadShared, ReadUnique and Upgrade end with CompData or Comp, and the cluster
+then sends CompAck on SRSP with the response's tracker index. The home keeps
+the line locked until CompAck arrives, so no snoop for the line reaches the
+cluster before the data it follows. CompData is two DAT beats, beat 0 first,
+and the cluster must take both before it counts the line as held. The granted
+state is SC (shared clean), UC (unique clean, the cluster may hold it E) or
+UD (unique dirty, the cluster holds it M).
+
+6.4 Write-backs
+---------------
+
+A write-back is two-phase. The cluster sends WriteBackFull and keeps the line
+in a write-back buffer. The home answers with a write grant carrying a
+tracker index, and the cluster then sends both beats on WDAT with that index
+and with the state it holds at that moment: dirty if it still holds the line
+M or O, clean if E or S, and invalid if a snoop took the line in between. The
+write grant is the final response, and the write data is the last message.
+Write data marked invalid is dropped without a memory write.
+
+6.5 Evict and cache maintenance
+-------------------------------
+
+Evict is optional. A cluster may drop a clean line silently. CleanShared,
+CleanInvalid and MakeInvalid may be sent for a line the cluster does not
+hold, and their Comp is sent only once memory holds the line's latest value
+(CleanShared, CleanInvalid) or every copy is gone (MakeInvalid).
+
+7 Snoops
+========
+
+7.1 Snoop types
+---------------
+
+The snoop types and the cluster's obligations are given below. "Data" means
+the cluster sends both beats on WDAT with the snoop's tracker index and
+answers on SRSP with ``op`` 1 and its new state. Otherwise it answers with
+``op`` 0 and its new state.
+
+====  ===================  =========  =========  ================  ================  ================
+Code  Snoop                from I     from S     from E            from M            from O
+====  ===================  =========  =========  ================  ================  ================
+0     SnpShared            I          S          S, clean data     O, dirty data     O, dirty data
+1     SnpUnique            I          I          I, clean data     I, dirty data     I, dirty data
+2     SnpInvalid           I          I          I                 I                 I
+3     SnpCleanShared       I          S          E                 E, dirty data     S, dirty data
+4     SnpCleanInvalid      I          I          I                 I, dirty data     I, dirty data
+5     SnpQuery             I          S          E                 M                 O
+====  ===================  =========  =========  ================  ================  ================
+
+SnpQuery changes nothing and carries no data. It names the way of the entry
+in the snoop ID and the cluster must copy it into the response.
+
+7.2 Snoop rules for the cluster
+-------------------------------
+
+A cluster answers every snoop from its current state, even while it has a
+request outstanding for the same line. A line in the write-back buffer is
+answered from that buffer as if it were held in its state (M or O), and the
+write-back data sent later carries the state left after the snoop. A line
+with a read outstanding and no data yet is answered as I. The cluster sends
+exactly one response for each snoop and never sends a response for a snoop
+it did not get.
+
+7.3 Snoop responses that the home refuses
+-----------------------------------------
+
+A response from a cluster the snoop did not target, a second response to
+one snoop, and a response whose state or data breaks the table of section 7.1
+are logged in the syndrome log and dropped. The snoop stays outstanding and
+times out if no valid response follows.
+
+8 Home protocol
+===============
+
+8.1 Snoop filter states
+-----------------------
+
+Each snoop filter entry holds a tag, a state, a presence vector and an owner
+pointer. The home cannot tell E from M, so UQ means that the single holder
+may be dirty.
+
+==========  ===============================================================
+State       Meaning
+==========  ===============================================================
+INV         no entry
+SC          one or more holders, all clean, memory up to date
+UQ          one holder, the owner, clean or dirty
+OW          owner holds the line dirty in O, the other holders have it in S
+poisoned    UQ or OW whose owner bit is clear, written only by fencing
+==========  ===============================================================
+
+8.2 Outcome table
+-----------------
+
+The table gives the normal outcome of a request from cluster R. "Others"
+means the presence bits other than R. A presence bit of R on a clean line
+that R requests again is a stale bit and is treated as clear. UQ(R) acts as
+INV for a read or upgrade from R.
+
+=============  ====================  ====================  ========================================  ========================================
+Request        INV                   SC                    UQ(X), X is not R                         OW(X)
+=============  ====================  ====================  ========================================  ========================================
+ReadShared     memory read, UC,      memory read, SC,      SnpShared to X. Dirty data: X keeps O,    SnpShared to X, X forwards and keeps O,
+               UQ(R)                 add R                 SC, OW(X). Clean data: SC, SC. Miss:      SC, add R
+                                                           clear X, memory read, UC, UQ(R)
+ReadUnique     memory read, UC,      SnpInvalid to others  SnpUnique to X. Data passes as UD or UC.  SnpUnique to X and the sharers, UD, UQ(R)
+               UQ(R)                 and memory read in    Miss: memory read, UC. UQ(R)
+                                     parallel, UC, UQ(R)
+Upgrade        as ReadUnique         R present:            as ReadUnique                             R is X: SnpInvalid to the sharers, Comp
+                                     SnpInvalid to                                                   UD. R is a sharer: SnpUnique to X and the
+                                     others, Comp UC,                                                other sharers, the data passes, CompData
+                                     UQ(R). Else as                                                  UD. UQ(R). R absent: as ReadUnique
+                                     ReadUnique
+WriteBackFull  grant, data expected  as INV                as INV                                    R is X: grant, write memory, SC(sharers)
+               invalid                                                                               or INV. Else as INV
+Evict          Comp                  Comp, clear R         Comp                                      Comp, clear R if R is a sharer
+CleanShared    Comp                  Comp                  SnpCleanShared to X, write dirty data,    SnpCleanShared to X, write data, SC, Comp
+                                                           Comp after BRESP                          after BRESP
+CleanInvalid   Comp                  SnpInvalid to all,    SnpCleanInvalid to X, write dirty data,   SnpCleanInvalid to all, write data, INV,
+                                     INV, Comp             INV, Comp after BRESP                     Comp after BRESP
+MakeInvalid    Comp                  SnpInvalid to all,    SnpInvalid to X, data discarded, INV,     SnpInvalid to all, INV, Comp
+                                     INV, Comp             Comp
+=============  ====================  ====================  ========================================  ========================================
+
+8.3 Further rules
+-----------------
+
+The following rules complete the table.
+
+#. A WriteBackFull from the owner of UQ(R) is granted, its dirty data is
+   written and the entry becomes INV. An Evict from UQ(R) leaves INV.
+#. Write data marked dirty from a cluster that is not the owner is illegal.
+   It is logged and dropped, and memory is not written.
+#. A ReadShared, ReadUnique or Evict from the owner of an OW line is illegal.
+   It gets error 7 and changes nothing.
+#. A ReadShared, ReadUnique, Upgrade, CleanShared or CleanInvalid of a
+   poisoned line gets error 8. An Evict of a poisoned line gets Comp.
+   MakeInvalid clears the poison and leaves INV.
+#. Outside fencing, a change that removes the owner bit of a UQ entry, or the
+   last presence bit of an entry, writes INV. A poisoned entry is exempt.
+   Clearing its last presence bit leaves it poisoned, so the poison survives
+   a scrub clear or an Evict by the last sharer.
+#. A CleanShared, CleanInvalid or MakeInvalid whose line has a memory write
+   outstanding holds its Comp until that write's BRESP, and a BRESP error
+   turns the Comp into error 9.
+#. The home sends data or a completion to R only after every snoop response
+   of the transaction has arrived. It issues the memory read in parallel with
+   invalidating snoops, and after a snoop miss.
+#. A snoop target that answers I has its presence bit cleared. A target that
+   was snooped as owner of a UQ line and answers I for a ReadShared leaves
+   UQ(R) after the memory read.
+#. An RRESP error gives R error 9, and R's presence bit is removed.
+#. A request that must allocate an entry in a set whose every unpinned way is
+   poisoned gets error 10 and a syndrome naming the set.
+
+8.4 Allocation and back-invalidation
+------------------------------------
+
+A request that misses allocates a way. The victim is an invalid way, then a
+not recently used way in SC, then UQ, then OW, then any way in round-robin
+order. A way that a live transaction uses is never a victim, nor is a
+poisoned way. An SC victim is replaced at once and its holders get
+SnpCleanInvalid. A UQ or OW victim stays in its way until its holders have
+answered SnpCleanInvalid and any dirty data is on its way to memory. The
+request waits meanwhile. If the owner of such a victim is fenced before it
+answers, the victim stays in its way as poisoned, and the request takes
+another way.
+
+The clusters see a back-invalidation as a SnpCleanInvalid for a line that
+nobody requested. The line stays locked until it ends, so a request for it
+waits.
+
+9 Errors, timeouts and fencing
+==============================
+
+9.1 Request checks
+------------------
+
+A request that fails a check changes no state. It gets an error response
+with its own ID and a syndrome log entry. The ingress checks, in this order,
+a send without a credit, header parity, the opcode, the address offset
+(bits 5:0 must be zero), the address quarter (bits 7:6 must equal the strap)
+and the transaction ID. Checks against the snoop filter follow (rules 3, 4
+and 10 of section 8.3). A SRSP or WDAT flit with a parity error, a send
+without a credit, or write data that the home does not expect from that
+cluster for that tracker index is logged and dropped.
+
+9.2 Error codes
+---------------
+
+The error codes of the RSP flit are given below.
+
+====  ==============  ==========================================================
+Code  Name            Cause
+====  ==============  ==========================================================
+1     parity          REQ header parity
+2     opcode          REQ opcode 8 to 15
+3     field           address offset not zero
+4     quarter         address not served by this instance
+5     duplicate ID    transaction ID already in use
+6     no credit       REQ sent without a credit
+7     illegal         request illegal against the snoop filter
+8     poison          line lost when its owner was fenced
+9     memory          memory read error or write error
+10    set full        every unpinned way of the set is poisoned
+====  ==============  ==========================================================
+
+9.3 Timeouts
+------------
+
+Every wait on a cluster is timed: a snoop response or its data, write-back
+data after a grant, CompAck, and a downstream credit. The timeout register
+(reset value 1,024 cycles) sets the limit. A tick every one eighth of the
+limit advances a three-bit age of each wait, so a wait times out between
+seven and eight eighths of the limit after the tick that follows its start,
+and at most 1,024 cycles after it starts at the reset value. A cluster that
+misses a wait is fenced.
+
+9.4 Fencing
+-----------
+
+Fencing cluster F does the following:
+
+- It sets F's fence bit, drops F's ``coh_ack``, logs a syndrome entry and
+  raises the fence interrupt status.
+- Every flit from F is discarded, and nothing is sent to F. F's credits
+  stop.
+- Every outstanding snoop to F completes as a miss with no data. A
+  transaction that needed F's dirty data answers its requester with error 8.
+- F's own transactions keep their tracker entries until every memory and
+  snoop response they wait for has arrived. Their messages to F are dropped.
+  When one ends, F alone is removed from its line's entry, the other holders
+  and the owner stay, and data it collected that is dirty is written to
+  memory.
+- A granted write-back from F whose data never came poisons the line.
+- F's presence bits are masked in every later lookup, and a line that F owned
+  is treated as poisoned.
+- A background walk clears F's bits in every set and leaves F's owned lines
+  poisoned.
+
+Later requests for a poisoned line get error 8, except MakeInvalid, which
+clears the poison.
+
+Software unfences F by writing F's number to the unfence register. The home
+accepts it only once the fence walk is done, F has no live transaction, and
+F's ``coh_req`` has been seen low since the fence. F then joins again by the
+handshake of section 10.
+
+10 Coherency handshake and reset
+================================
+
+A cluster joins and leaves coherency with a four-phase handshake. It raises
+``coh_req`` with an empty cache, and the home raises ``coh_ack`` once the
+snoop filter is initialized and the cluster is not fenced. The home then
+grants the upstream credits, and the cluster grants its downstream credits.
+To leave, the cluster writes back its dirty lines, drops its clean lines and
+lowers ``coh_req``. The home clears the cluster's presence bits with a walk
+of every set, waits for its live transactions to end, and then lowers
+``coh_ack``. The cluster may send nothing after ``coh_req`` falls except
+responses to snoops, CompAck and write data of transactions it started
+before.
+
+A block reset clears every state of the block. After reset the snoop filter
+walks every set to INV, which takes SF_SETS/4 cycles (512 at the default).
+No cluster gets ``coh_ack`` or a credit before the walk ends, so no cluster
+port accepts a transfer while the logic behind it is initializing. A cluster
+may have kept its cache through a reset of the block, so after reset every
+cluster is treated as fenced until its ``coh_req`` has been seen low. A
+cluster whose ``coh_req`` stayed high through the reset therefore gets no
+``coh_ack`` until it drops ``coh_req`` and joins again with an empty cache.
+The APB port works from the first cycle after reset, and the AXI master
+issues nothing until a cluster request needs it. Every AXI transfer
+outstanding at reset is abandoned, so the memory system must be reset with
+the block.
+
+11 Ordering and collisions
+==========================
+
+The table below gives the outcome wherever two requests or messages meet on
+one line or one resource, or states that the order is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two requests for one line from different clusters
+     - Served one at a time in the order they are admitted. Requests from
+       different clusters that reach admission in the same cycle are taken
+       in round-robin order, so their order is free.
+   * - Two requests for one line from one cluster
+     - Served in REQ channel order.
+   * - Requests for different lines
+     - Served in parallel, and their responses may come in any order.
+   * - A request crossing a snoop for the same line
+     - The cluster answers the snoop from its current state and the request
+       is served after the snooping transaction ends. An Upgrade whose copy
+       was invalidated is served as ReadUnique.
+   * - A write-back crossing a snoop
+     - The snoop is answered from the write-back buffer. The write-back is
+       served later and its data is marked invalid if the snoop took the
+       line, or dirty if the cluster kept O.
+   * - CompAck and a later snoop of the same line
+     - The line stays locked until CompAck, so the snoop comes after it.
+   * - Read data and snoops of other lines
+     - Unordered, because they travel on different channels.
+   * - A scrub query crossing a new request for the same line
+     - The query locks the whole set. A request admitted after the probe
+       waits for the query to end, and one admitted before it is served
+       first and its way is not queried. Either order is correct.
+   * - A victim whose line has a live transaction
+     - Not possible: ways of live transactions are never chosen. The
+       request waits for a retirement on its set.
+   * - A request for a line being back-invalidated
+     - Waits until the back-invalidation ends, then misses.
+   * - A maintenance request after a write-back of the same line
+     - Comp follows the BRESP of that write.
+   * - A read after a write-back of the same line
+     - The AXI read is issued only after the write's BRESP.
+   * - A duplicate ID under full load
+     - The duplicate gets error 5 and the live transaction is unaffected.
+   * - A full tracker
+     - Requests wait in the cluster's REQ buffer, throttled by credits.
+       Every cluster is admitted in round-robin order, and a waiting request
+       is admitted within a bounded number of retirements.
+   * - Requests of a fenced cluster in flight
+     - Discarded with no response.
+
+12 AXI4 master
+==============
+
+Every read and write is one INCR burst of two 32-byte beats (``len`` 1,
+``size`` 5) with every strobe set, at the line address with bits 7:6 equal to
+the strap. ARID is the tracker index. Writes take an AWID from the memory
+port's outstanding-write table of 8 entries, which keeps each line address
+until its BRESP. No AR and no AW to a line in that table is issued until its
+BRESP. The master accepts R and B in any order across IDs, and takes
+backpressure on every channel. An RRESP or BRESP other than OKAY is an error
+(section 8.3).
+
+13 Registers
+============
+
+.. include:: interface_registers.rst
+
+13.1 Syndrome log
+-----------------
+
+The syndrome log is a FIFO of 16 entries. Each entry is two 32-bit words.
+Word 0 holds the source in bits 31:28, the error code in bits 27:24, the
+cluster in bits 23:20 and an identifier in bits 19:8 (the transaction ID for
+an ingress error, the tracker index for a transaction error, the set for a
+set-full error). Word 1 holds the line number. An entry that arrives while
+the log is full is lost and sets the overflow flag.
+
+The sources are listed below.
+
+====  ==================  =================================================
+Code  Source              Logged when
+====  ==================  =================================================
+0     ingress             a request fails an ingress check
+1     illegal             a request is illegal against the snoop filter
+2     set full            a set has no way to allocate
+3     bad snoop response  a snoop response is refused or has a parity error
+4     bad write data      write data is not expected, or has a parity error
+5     bad CompAck         a CompAck is not expected
+6     timeout             a wait on a cluster times out
+7     fence               a cluster is fenced
+8     poison              a request meets a poisoned line
+9     memory read         RRESP is not OKAY
+10    memory write        BRESP is not OKAY
+====  ==================  =================================================
+
+14 Performance
+==============
+
+The figures below are the targets that the design is measured against.
+A ReadShared or ReadUnique that misses the snoop filter on an idle block has
+``hn_axi_arvalid`` high in the fifth cycle after the cycle in which it was
+valid on REQ with a credit (target six). With six clusters sending a random
+read and write mix and a memory of 40 cycles latency, the data path moves at
+least 0.425 lines per cycle. A cluster that goes silent is fenced within
+4,096 cycles, and the other clusters' traffic completes.
