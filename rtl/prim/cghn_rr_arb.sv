@@ -30,13 +30,13 @@ module cghn_rr_arb #(
 
   // Lowest requester at or above the pointer, else lowest requester
   assign masked_req   = arb_req & priority_mask_q;
-  assign masked_gnt   = masked_req & -masked_req;
-  assign unmasked_gnt = arb_req & -arb_req;
+  assign masked_gnt   = masked_req & (~masked_req + {{(N-1){1'b0}}, 1'b1});
+  assign unmasked_gnt = arb_req & (~arb_req + {{(N-1){1'b0}}, 1'b1});
   assign arb_gnt      = (masked_req != '0) ? masked_gnt : unmasked_gnt;
 
   always_comb begin
     arb_gnt_index = '0;
-    for (int i = 0; i < N; i++) begin
+    for (int unsigned i = 0; i < N; i++) begin
       if (arb_gnt[i]) begin
         arb_gnt_index = arb_gnt_index | INDEX_WIDTH'(i);
       end
