@@ -48,4 +48,98 @@ module cghn_fence
     output logic                        fen_reg_walk_busy
 );
 
+  cl_vec_t timeout;
+  cl_vec_t walk_done;
+  cl_vec_t leave_start;
+  cl_vec_t fence_start;
+
+  assign timeout = snp_fen_timeout | trk_fen_timeout | rsp_fen_timeout;
+
+  // ==========================================================================
+  // Cluster handshakes
+  // ==========================================================================
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
+    cghn_fen_coh u_coh (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cl_hn_coh_req   (cl_hn_coh_req[c]),
+        .sf_all_init_done(sf_all_init_done),
+        .fen_timeout     (timeout[c]),
+        .trk_fen_busy    (trk_fen_busy[c]),
+        .fen_walk_done   (walk_done[c]),
+        .reg_fen_unfence (reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))),
+        .fen_state_q     (fen_reg_coh_state[c]),
+        .hn_cl_coh_ack   (hn_cl_coh_ack[c]),
+        .fen_all_join    (fen_all_join[c]),
+        .fen_leave_start (leave_start[c]),
+        .fen_fence_start (fence_start[c])
+    );
+
+    assign fen_all_fenced[c] = (fen_reg_coh_state[c] == COH_FENCED)
+                            || (fen_reg_coh_state[c] == COH_RESET_FENCED);
+  end
+
+  assign fen_all_active      = hn_cl_coh_ack;
+  assign fen_reg_fence_event = fence_start != '0;
+
+  // ==========================================================================
+  // Walks
+  // ==========================================================================
+
+  cghn_fen_walk u_walk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fen_leave_start   (leave_start),
+      .fen_fence_start   (fence_start),
+      .fen_walk_done     (walk_done),
+      .fen_walk_busy     (fen_reg_walk_busy),
+      .fen_trk_walk_valid(fen_trk_walk_valid),
+      .fen_trk_walk      (fen_trk_walk),
+      .trk_fen_walk_ready(trk_fen_walk_ready),
+      .sf_fen_walk_ack   (sf_fen_walk_ack)
+  );
+
+  // ==========================================================================
+  // Timeout tick
+  // ==========================================================================
+
+  cghn_fen_tick u_tick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_all_timeout(reg_all_timeout),
+      .fen_all_tick   (fen_all_tick)
+  );
+
+  // ==========================================================================
+  // Syndrome log
+  // ==========================================================================
+
+  cghn_fen_synd u_synd (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ing_fen_synd_valid   (ing_fen_synd_valid),
+      .ing_fen_synd         (ing_fen_synd),
+      .fen_ing_synd_ready   (fen_ing_synd_ready),
+      .trk_fen_synd_valid   (trk_fen_synd_valid),
+      .trk_fen_synd         (trk_fen_synd),
+      .fen_trk_synd_ready   (fen_trk_synd_ready),
+      .snp_fen_synd_valid   (snp_fen_synd_valid),
+      .snp_fen_synd         (snp_fen_synd),
+      .fen_snp_synd_ready   (fen_snp_synd_ready),
+      .mem_fen_synd_valid   (mem_fen_synd_valid),
+      .mem_fen_synd         (mem_fen_synd),
+      .fen_mem_synd_ready   (fen_mem_synd_ready),
+      .fen_fence_start      (fence_start),
+      .snp_fen_timeout      (snp_fen_timeout),
+      .trk_fen_timeout      (trk_fen_timeout),
+      .rsp_fen_timeout      (rsp_fen_timeout),
+      .reg_fen_synd_pop     (reg_fen_synd_pop),
+      .fen_reg_synd_valid   (fen_reg_synd_valid),
+      .fen_reg_synd         (fen_reg_synd),
+      .fen_reg_synd_overflow(fen_reg_synd_overflow),
+      .fen_reg_synd_event   (fen_reg_synd_event),
+      .fen_reg_synd_src     (fen_reg_synd_src)
+  );
+
 endmodule

@@ -36,4 +36,126 @@ module cghn_rsp
     output cl_vec_t   rsp_fen_timeout
 );
 
+  localparam int unsigned RSP_QUEUE_DEPTH = 4;
+  localparam int unsigned ERR_QUEUE_DEPTH = 2;
+  localparam int unsigned DAT_QUEUE_DEPTH = 2;
+
+  // A fenced cluster is never active, so the active bits cover it
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) cl_vec_t fenced;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    to_dat;
+  cl_vec_t rspq_push_ready;
+  cl_vec_t datq_push_ready;
+  cl_vec_t rspq_timeout;
+  cl_vec_t datq_timeout;
+  cl_vec_t rspq_sent_valid;
+  trk_t    rspq_sent_idx   [N_CLUSTERS];
+  cl_vec_t datq_sent_valid;
+  trk_t    datq_sent_idx   [N_CLUSTERS];
+  cl_vec_t datq_drop_valid;
+  trk_t    datq_drop_idx   [N_CLUSTERS];
+
+  // ==========================================================================
+  // Routing
+  // ==========================================================================
+
+  assign fenced = fen_all_fenced;
+  assign to_dat = (trk_rsp_req.kind == RESP_DATA) && !trk_rsp_req.error;
+  assign rsp_trk_req_ready = rspq_push_ready & datq_push_ready;
+
+  // ==========================================================================
+  // Cluster queues
+  // ==========================================================================
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
+    logic trk_here;
+
+    assign trk_here = trk_rsp_req_valid && (trk_rsp_req.cluster == cl_t'(c));
+
+    cghn_rsp_rspq #(
+        .TRK_QUEUE_DEPTH(RSP_QUEUE_DEPTH),
+        .ERR_QUEUE_DEPTH(ERR_QUEUE_DEPTH)
+    ) u_rspq (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .trk_rsp_push_valid(trk_here && !to_dat),
+        .trk_rsp_push_kind (trk_rsp_req.kind),
+        .trk_rsp_push_error(trk_rsp_req.error),
+        .trk_rsp_push_err  (trk_rsp_req.err),
+        .trk_rsp_push_txn  (trk_rsp_req.txn_id),
+        .trk_rsp_push_idx  (trk_rsp_req.trk_idx),
+        .trk_rsp_push_grant(trk_rsp_req.grant),
+        .trk_rsp_push_final(trk_rsp_req.final_resp),
+        .rsp_trk_push_ready(rspq_push_ready[c]),
+        .ing_rsp_push_valid(ing_rsp_err_valid && (ing_rsp_err.cluster == cl_t'(c))),
+        .ing_rsp_push_txn  (ing_rsp_err.txn_id),
+        .ing_rsp_push_err  (ing_rsp_err.err),
+        .rsp_ing_push_ready(rsp_ing_err_ready[c]),
+        .hn_cl_rsp_valid   (hn_cl_rsp_valid[c]),
+        .hn_cl_rsp_flit    (hn_cl_rsp_flit[c]),
+        .cl_hn_rsp_credit  (cl_hn_rsp_credit[c]),
+        .fen_rsp_active    (fen_all_active[c]),
+        .fen_rsp_join      (fen_all_join[c]),
+        .fen_all_tick      (fen_all_tick),
+        .rsp_fen_timeout   (rspq_timeout[c]),
+        .rsp_sent_valid    (rspq_sent_valid[c]),
+        .rsp_sent_idx      (rspq_sent_idx[c]),
+        .rsp_ing_free_valid(rsp_ing_rsp_free_valid[c]),
+        .rsp_ing_free_txn  (rsp_ing_rsp_free_txn[c])
+    );
+
+    cghn_rsp_datq #(
+        .QUEUE_DEPTH(DAT_QUEUE_DEPTH)
+    ) u_datq (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .trk_dat_push_valid    (trk_here && to_dat),
+        .trk_dat_push_txn      (trk_rsp_req.txn_id),
+        .trk_dat_push_idx      (trk_rsp_req.trk_idx),
+        .trk_dat_push_grant    (trk_rsp_req.grant),
+        .trk_dat_push_final    (trk_rsp_req.final_resp),
+        .rsp_trk_push_ready    (datq_push_ready[c]),
+        .rsp_dbuf_rd_valid     (rsp_dbuf_rd_valid[c]),
+        .rsp_dbuf_rd           (rsp_dbuf_rd[c]),
+        .dbuf_rsp_rd_ready     (dbuf_rsp_rd_ready[c]),
+        .dbuf_rsp_rd_data_valid(dbuf_rsp_rd_data_valid[c]),
+        .dbuf_rsp_rd_data      (dbuf_rsp_rd_data[c]),
+        .hn_cl_dat_valid       (hn_cl_dat_valid[c]),
+        .hn_cl_dat_flit        (hn_cl_dat_flit[c]),
+        .cl_hn_dat_credit      (cl_hn_dat_credit[c]),
+        .fen_rsp_active        (fen_all_active[c]),
+        .fen_rsp_join          (fen_all_join[c]),
+        .fen_all_tick          (fen_all_tick),
+        .rsp_fen_timeout       (datq_timeout[c]),
+        .rsp_sent_valid        (datq_sent_valid[c]),
+        .rsp_sent_idx          (datq_sent_idx[c]),
+        .rsp_drop_valid        (datq_drop_valid[c]),
+        .rsp_drop_idx          (datq_drop_idx[c]),
+        .rsp_ing_free_valid    (rsp_ing_dat_free_valid[c]),
+        .rsp_ing_free_txn      (rsp_ing_dat_free_txn[c])
+    );
+  end
+
+  assign rsp_fen_timeout = rspq_timeout | datq_timeout;
+
+  // ==========================================================================
+  // Sent entries
+  // ==========================================================================
+
+  always_comb begin
+    rsp_trk_sent = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (rspq_sent_valid[c]) begin
+        rsp_trk_sent[rspq_sent_idx[c]] = 1'b1;
+      end
+      if (datq_sent_valid[c]) begin
+        rsp_trk_sent[datq_sent_idx[c]] = 1'b1;
+      end
+      if (datq_drop_valid[c]) begin
+        rsp_trk_sent[datq_drop_idx[c]] = 1'b1;
+      end
+    end
+  end
+
 endmodule

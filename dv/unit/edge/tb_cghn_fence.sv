@@ -1,0 +1,388 @@
+// ============================================================================
+// tb_cghn_fence.sv : unit test of fence and error control
+// ============================================================================
+
+module tb_cghn_fence;
+  import cghn_pkg::*;
+
+  localparam int unsigned SEED = 1;
+  localparam int unsigned TICK_TIMEOUT = 64;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                        clk;
+  logic                        rst_n;
+  cl_vec_t                     cl_hn_coh_req;
+  cl_vec_t                     hn_cl_coh_ack;
+  logic                        sf_all_init_done;
+  cl_vec_t                     fen_all_active;
+  cl_vec_t                     fen_all_join;
+  cl_vec_t                     fen_all_fenced;
+  logic                        fen_all_tick;
+  logic        [TIMEOUT_W-1:0] reg_all_timeout;
+  cl_vec_t                     snp_fen_timeout;
+  cl_vec_t                     trk_fen_timeout;
+  cl_vec_t                     rsp_fen_timeout;
+  cl_vec_t                     trk_fen_busy;
+  logic                        fen_trk_walk_valid;
+  fence_walk_t                 fen_trk_walk;
+  logic                        trk_fen_walk_ready;
+  logic                        sf_fen_walk_ack;
+  logic                        reg_fen_unfence_valid;
+  cl_t                         reg_fen_unfence_cluster;
+  logic                        ing_fen_synd_valid;
+  synd_t                       ing_fen_synd;
+  logic                        fen_ing_synd_ready;
+  logic                        trk_fen_synd_valid;
+  synd_t                       trk_fen_synd;
+  logic                        fen_trk_synd_ready;
+  logic                        snp_fen_synd_valid;
+  synd_t                       snp_fen_synd;
+  logic                        fen_snp_synd_ready;
+  logic                        mem_fen_synd_valid;
+  synd_t                       mem_fen_synd;
+  logic                        fen_mem_synd_ready;
+  logic                        reg_fen_synd_pop;
+  logic                        fen_reg_synd_valid;
+  synd_t                       fen_reg_synd;
+  logic                        fen_reg_synd_overflow;
+  logic                        fen_reg_synd_event;
+  synd_src_e                   fen_reg_synd_src;
+  logic                        fen_reg_fence_event;
+  coh_state_e                  fen_reg_coh_state       [N_CLUSTERS];
+  logic                        fen_reg_walk_busy;
+
+  cghn_fence u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cl_hn_coh_req          (cl_hn_coh_req),
+      .hn_cl_coh_ack          (hn_cl_coh_ack),
+      .sf_all_init_done       (sf_all_init_done),
+      .fen_all_active         (fen_all_active),
+      .fen_all_join           (fen_all_join),
+      .fen_all_fenced         (fen_all_fenced),
+      .fen_all_tick           (fen_all_tick),
+      .reg_all_timeout        (reg_all_timeout),
+      .snp_fen_timeout        (snp_fen_timeout),
+      .trk_fen_timeout        (trk_fen_timeout),
+      .rsp_fen_timeout        (rsp_fen_timeout),
+      .trk_fen_busy           (trk_fen_busy),
+      .fen_trk_walk_valid     (fen_trk_walk_valid),
+      .fen_trk_walk           (fen_trk_walk),
+      .trk_fen_walk_ready     (trk_fen_walk_ready),
+      .sf_fen_walk_ack        (sf_fen_walk_ack),
+      .reg_fen_unfence_valid  (reg_fen_unfence_valid),
+      .reg_fen_unfence_cluster(reg_fen_unfence_cluster),
+      .ing_fen_synd_valid     (ing_fen_synd_valid),
+      .ing_fen_synd           (ing_fen_synd),
+      .fen_ing_synd_ready     (fen_ing_synd_ready),
+      .trk_fen_synd_valid     (trk_fen_synd_valid),
+      .trk_fen_synd           (trk_fen_synd),
+      .fen_trk_synd_ready     (fen_trk_synd_ready),
+      .snp_fen_synd_valid     (snp_fen_synd_valid),
+      .snp_fen_synd           (snp_fen_synd),
+      .fen_snp_synd_ready     (fen_snp_synd_ready),
+      .mem_fen_synd_valid     (mem_fen_synd_valid),
+      .mem_fen_synd           (mem_fen_synd),
+      .fen_mem_synd_ready     (fen_mem_synd_ready),
+      .reg_fen_synd_pop       (reg_fen_synd_pop),
+      .fen_reg_synd_valid     (fen_reg_synd_valid),
+      .fen_reg_synd           (fen_reg_synd),
+      .fen_reg_synd_overflow  (fen_reg_synd_overflow),
+      .fen_reg_synd_event     (fen_reg_synd_event),
+      .fen_reg_synd_src       (fen_reg_synd_src),
+      .fen_reg_fence_event    (fen_reg_fence_event),
+      .fen_reg_coh_state      (fen_reg_coh_state),
+      .fen_reg_walk_busy      (fen_reg_walk_busy)
+  );
+
+  // ==========================================================================
+  // Clock, reset and walk model
+  // ==========================================================================
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  int            errors;
+  int            joins         [N_CLUSTERS];
+  int            fence_events;
+  int            ticks;
+  int            walk_ops;
+  logic          walk_poison;
+  cl_vec_t       walk_mask;
+  logic          walk_order_ok;
+
+  // The snoop filter acknowledges each walk op two cycles after issue
+  logic    [1:0] ack_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_pipe <= '0;
+    end else begin
+      ack_pipe <= {ack_pipe[0], fen_trk_walk_valid && trk_fen_walk_ready};
+    end
+  end
+
+  assign sf_fen_walk_ack = ack_pipe[1];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (fen_all_join[c]) begin
+          joins[c]++;
+        end
+      end
+      if (fen_reg_fence_event) begin
+        fence_events++;
+      end
+      if (fen_all_tick) begin
+        ticks++;
+      end
+      if (fen_trk_walk_valid && trk_fen_walk_ready) begin
+        if (fen_trk_walk.set != set_t'(walk_ops % SF_SETS)) begin
+          walk_order_ok = 1'b0;
+        end
+        walk_ops++;
+        walk_poison = fen_trk_walk.poison;
+        walk_mask   = fen_trk_walk.fence_mask;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR tb_cghn_fence: %s", message);
+    end
+  endtask
+
+  task automatic expect_state(input int c, input coh_state_e state, input string what);
+    if (fen_reg_coh_state[c] != state) begin
+      fail($sformatf("%s: cluster %0d in state %0d, not %0d", what, c, fen_reg_coh_state[c], state
+           ));
+    end
+    if (hn_cl_coh_ack[c] != (state inside {COH_JOINED, COH_LEAVING})) begin
+      fail($sformatf("%s: cluster %0d coh_ack %0b", what, c, hn_cl_coh_ack[c]));
+    end
+  endtask
+
+  task automatic cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_walk_done();
+    int guard;
+    guard = 0;
+    while (fen_reg_walk_busy && guard < 4 * SF_SETS) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (fen_reg_walk_busy) begin
+      fail("walk never finished");
+    end
+  endtask
+
+  task automatic unfence(input int c);
+    reg_fen_unfence_valid   = 1'b1;
+    reg_fen_unfence_cluster = cl_t'(c);
+    @(negedge clk);
+    reg_fen_unfence_valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic push_synd(input int n);
+    for (int i = 0; i < n; i++) begin
+      ing_fen_synd_valid = 1'b1;
+      ing_fen_synd = '{
+          src: SYN_INGRESS,
+          err: ERR_PARITY,
+          cluster: 4'd1,
+          ident: 12'(i),
+          rsvd: '0,
+          line: 32'(i)
+      };
+      do @(posedge clk); while (!fen_ing_synd_ready);
+      @(negedge clk);
+    end
+    ing_fen_synd_valid = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    void'($urandom(SEED));
+    errors                  = 0;
+    fence_events            = 0;
+    ticks                   = 0;
+    walk_ops                = 0;
+    walk_poison             = 1'b0;
+    walk_mask               = '0;
+    walk_order_ok           = 1'b1;
+    cl_hn_coh_req           = '1;
+    sf_all_init_done        = 1'b0;
+    reg_all_timeout         = 16'(TIMEOUT_RESET);
+    snp_fen_timeout         = '0;
+    trk_fen_timeout         = '0;
+    rsp_fen_timeout         = '0;
+    trk_fen_busy            = '0;
+    trk_fen_walk_ready      = 1'b1;
+    reg_fen_unfence_valid   = 1'b0;
+    reg_fen_unfence_cluster = '0;
+    ing_fen_synd_valid      = 1'b0;
+    ing_fen_synd            = '0;
+    trk_fen_synd_valid      = 1'b0;
+    trk_fen_synd            = '0;
+    snp_fen_synd_valid      = 1'b0;
+    snp_fen_synd            = '0;
+    mem_fen_synd_valid      = 1'b0;
+    mem_fen_synd            = '0;
+    reg_fen_synd_pop        = 1'b0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      joins[c] = 0;
+    end
+    wait (rst_n);
+    @(negedge clk);
+
+    // Reset fence: coh_req held high through reset gets no ack
+    sf_all_init_done = 1'b1;
+    cycles(10);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      expect_state(c, COH_RESET_FENCED, "reset");
+      if (!fen_all_fenced[c] || fen_all_active[c]) begin
+        fail("reset: cluster not fenced");
+      end
+    end
+
+    // Cluster 0 drops coh_req and joins, cluster 1 waits for init done
+    cl_hn_coh_req[0] = 1'b0;
+    cl_hn_coh_req[1] = 1'b0;
+    sf_all_init_done = 1'b0;
+    cycles(2);
+    expect_state(0, COH_IDLE, "coh_req low");
+    cl_hn_coh_req[0] = 1'b1;
+    cl_hn_coh_req[1] = 1'b1;
+    cycles(5);
+    expect_state(1, COH_IDLE, "before init done");
+    sf_all_init_done = 1'b1;
+    cycles(3);
+    expect_state(0, COH_JOINED, "join");
+    expect_state(1, COH_JOINED, "join after init done");
+    if (joins[0] != 1 || joins[1] != 1) begin
+      fail($sformatf("join: %0d and %0d join pulses", joins[0], joins[1]));
+    end
+
+    // Leave: the walk clears without poison, then coh_ack drops once idle
+    trk_fen_busy[0]  = 1'b1;
+    cl_hn_coh_req[0] = 1'b0;
+    cycles(2);
+    expect_state(0, COH_LEAVING, "leave");
+    wait_walk_done();
+    if (walk_ops != SF_SETS || walk_poison || walk_mask != cl_vec_t'(1) || !walk_order_ok) begin
+      fail($sformatf("leave walk: %0d ops, poison %0b, mask %0h", walk_ops, walk_poison, walk_mask
+           ));
+    end
+    cycles(5);
+    expect_state(0, COH_LEAVING, "leave with a live transaction");
+    trk_fen_busy[0] = 1'b0;
+    cycles(2);
+    expect_state(0, COH_IDLE, "leave done");
+
+    // Fence from a timeout
+    walk_ops = 0;
+    cl_hn_coh_req[0] = 1'b1;
+    cycles(3);
+    expect_state(0, COH_JOINED, "rejoin");
+    rsp_fen_timeout[1] = 1'b1;
+    @(negedge clk);
+    rsp_fen_timeout[1] = 1'b0;
+    @(negedge clk);
+    expect_state(1, COH_FENCED, "fence");
+    if (fence_events != 1) begin
+      fail("fence: no fence event");
+    end
+    cycles(4);
+    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_FENCE || fen_reg_synd.cluster != 4'd1
+        || fen_reg_synd.ident != 12'b100) begin
+      fail("fence: no fence syndrome");
+    end
+    reg_fen_synd_pop = 1'b1;
+    @(negedge clk);
+    reg_fen_synd_pop = 1'b0;
+
+    // Unfence before the cluster was reset is refused
+    wait_walk_done();
+    if (walk_ops != SF_SETS || !walk_poison || walk_mask != cl_vec_t'(2)) begin
+      fail($sformatf("fence walk: %0d ops, poison %0b, mask %0h", walk_ops, walk_poison, walk_mask
+           ));
+    end
+    unfence(1);
+    expect_state(1, COH_FENCED, "unfence before reset");
+    cl_hn_coh_req[1] = 1'b0;
+    trk_fen_busy[1]  = 1'b1;
+    cycles(2);
+    unfence(1);
+    expect_state(1, COH_FENCED, "unfence with a live transaction");
+    trk_fen_busy[1] = 1'b0;
+    unfence(1);
+    expect_state(1, COH_IDLE, "unfence");
+    cl_hn_coh_req[1] = 1'b1;
+    cycles(3);
+    expect_state(1, COH_JOINED, "join after unfence");
+
+    // Tick period at one eighth of the timeout
+    reg_all_timeout = 16'(TICK_TIMEOUT);
+    cycles(20);
+    ticks = 0;
+    cycles(10 * TICK_TIMEOUT / 8);
+    if (ticks != 10) begin
+      fail($sformatf("tick: %0d ticks in ten periods", ticks));
+    end
+
+    // Syndrome log overflow and drain
+    push_synd(SYND_FIFO_DEPTH + 3);
+    cycles(4);
+    if (!fen_reg_synd_overflow) begin
+      fail("log: no overflow");
+    end
+    for (int i = 0; i < SYND_FIFO_DEPTH; i++) begin
+      if (!fen_reg_synd_valid || fen_reg_synd.ident != 12'(i)) begin
+        fail($sformatf("log: entry %0d wrong", i));
+      end
+      reg_fen_synd_pop = 1'b1;
+      @(negedge clk);
+      reg_fen_synd_pop = 1'b0;
+      @(negedge clk);
+    end
+    if (fen_reg_synd_valid || fen_reg_synd_overflow) begin
+      fail("log: not empty after the drain");
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_cghn_fence: %0d errors", errors);
+    end
+    $display("PASS tb_cghn_fence");
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $fatal(1, "FAIL tb_cghn_fence: timeout");
+  end
+
+endmodule

@@ -1,0 +1,94 @@
+// ============================================================================
+// cghn_fence_chk.sv : assertions for fence and error control
+// ============================================================================
+
+module cghn_fence_chk
+  import cghn_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input cl_vec_t     cl_hn_coh_req,
+    input cl_vec_t     hn_cl_coh_ack,
+    input logic        sf_all_init_done,
+    input cl_vec_t     fen_all_active,
+    input cl_vec_t     fen_all_join,
+    input cl_vec_t     fen_all_fenced,
+    input logic        reg_fen_unfence_valid,
+    input cl_t         reg_fen_unfence_cluster,
+    input coh_state_e  fen_reg_coh_state      [N_CLUSTERS],
+    input logic        fen_trk_walk_valid,
+    input fence_walk_t fen_trk_walk,
+    input logic        trk_fen_walk_ready,
+    input logic        fen_reg_synd_valid,
+    input logic        reg_fen_synd_pop
+);
+
+  // The disable iff samples the asynchronous reset, not a flop input.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ==========================================================================
+  // Cluster states
+  // ==========================================================================
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
+    coh_state_e state;
+
+    assign state = fen_reg_coh_state[c];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state inside {COH_RESET_FENCED, COH_IDLE, COH_JOINED, COH_LEAVING, COH_FENCED})
+    else $error("cghn_fence: cluster %0d illegal state", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {fen_all_active[c], fen_all_fenced[c]}
+    ))
+    else $error("cghn_fence: cluster %0d both active and fenced", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fen_all_active[c] == (state inside {COH_JOINED, COH_LEAVING}))
+    else $error("cghn_fence: cluster %0d active disagrees with state", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) hn_cl_coh_ack[c] |-> sf_all_init_done)
+    else $error("cghn_fence: cluster %0d acked before init done", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fen_all_join[c] == (hn_cl_coh_ack[c] && !$past(
+        hn_cl_coh_ack[c]
+    )))
+    else $error("cghn_fence: cluster %0d join pulse disagrees with coh_ack", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        hn_cl_coh_ack[c]
+    ) |-> $past(
+        cl_hn_coh_req[c]
+    ))
+    else $error("cghn_fence: cluster %0d acked without a request", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && ($past(
+        state
+    ) == COH_FENCED) |-> $past(
+        reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))
+    ))
+    else $error("cghn_fence: cluster %0d unfenced without a request", c);
+  end
+
+  // ==========================================================================
+  // Walks and log
+  // ==========================================================================
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fen_trk_walk_valid && !trk_fen_walk_ready |=> fen_trk_walk_valid && $stable(
+      fen_trk_walk
+  ))
+  else $error("cghn_fence: walk op changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fen_trk_walk_valid |-> fen_trk_walk.fence_mask != '0)
+  else $error("cghn_fence: walk op without a cluster");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {hn_cl_coh_ack, fen_all_join, fen_trk_walk_valid, fen_reg_synd_valid, reg_fen_synd_pop}
+  ))
+  else $error("cghn_fence: unknown control");
+
+endmodule

@@ -1,0 +1,33 @@
+rtl/cghn_pkg.sv
+rtl/prim/cghn_fifo.sv
+rtl/prim/cghn_rr_arb.sv
+rtl/prim/cghn_credit.sv
+rtl/prim/cghn_ram_1p.sv
+rtl/prim/cghn_ram_1r1w.sv
+rtl/cghn_ing_credit.sv
+rtl/cghn_ing_idtable.sv
+rtl/cghn_ing_req.sv
+rtl/cghn_ing_srsp.sv
+rtl/cghn_ing_wdat_track.sv
+rtl/cghn_ing_wdat.sv
+rtl/cghn_ing_err.sv
+rtl/cghn_ing_synd.sv
+rtl/cghn_ingress.sv
+rtl/cghn_tracker.sv
+rtl/cghn_sf.sv
+rtl/cghn_snoop.sv
+rtl/cghn_scrub.sv
+rtl/cghn_mem.sv
+rtl/cghn_dbuf.sv
+rtl/cghn_rsp_age.sv
+rtl/cghn_rsp_rspq.sv
+rtl/cghn_rsp_datq.sv
+rtl/cghn_rsp.sv
+rtl/cghn_fen_coh.sv
+rtl/cghn_fen_walk.sv
+rtl/cghn_fen_tick.sv
+rtl/cghn_fen_synd.sv
+rtl/cghn_fence.sv
+rtl/cghn_reg_counter.sv
+rtl/cghn_regs.sv
+rtl/cghn_top.sv

@@ -1,0 +1,107 @@
+// ============================================================================
+// cghn_fen_coh.sv : coherency handshake and fence state of one cluster
+// ============================================================================
+
+module cghn_fen_coh
+  import cghn_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       cl_hn_coh_req,
+    input  logic       sf_all_init_done,
+    input  logic       fen_timeout,
+    input  logic       trk_fen_busy,
+    input  logic       fen_walk_done,
+    input  logic       reg_fen_unfence,
+    output coh_state_e fen_state_q,
+    output logic       hn_cl_coh_ack,
+    output logic       fen_all_join,
+    output logic       fen_leave_start,
+    output logic       fen_fence_start
+);
+
+  coh_state_e state_d;
+  logic       seen_low_q;
+  logic       unfence_ok;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  // Unfencing needs the cluster to have been reset, seen as coh_req low
+  assign unfence_ok = reg_fen_unfence && fen_walk_done && !trk_fen_busy && seen_low_q;
+
+  always_comb begin
+    state_d = fen_state_q;
+    case (fen_state_q)
+      COH_RESET_FENCED: begin
+        if (!cl_hn_coh_req) begin
+          state_d = COH_IDLE;
+        end
+      end
+      COH_IDLE: begin
+        if (cl_hn_coh_req && sf_all_init_done) begin
+          state_d = COH_JOINED;
+        end
+      end
+      COH_JOINED: begin
+        if (fen_timeout) begin
+          state_d = COH_FENCED;
+        end else if (!cl_hn_coh_req) begin
+          state_d = COH_LEAVING;
+        end
+      end
+      COH_LEAVING: begin
+        if (fen_timeout) begin
+          state_d = COH_FENCED;
+        end else if (fen_walk_done && !trk_fen_busy) begin
+          state_d = COH_IDLE;
+        end
+      end
+      COH_FENCED: begin
+        if (unfence_ok) begin
+          state_d = COH_IDLE;
+        end
+      end
+      default: begin
+        state_d = COH_RESET_FENCED;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fen_state_q <= COH_RESET_FENCED;
+    end else begin
+      fen_state_q <= state_d;
+    end
+  end
+
+  assign fen_leave_start = (fen_state_q == COH_JOINED) && (state_d == COH_LEAVING);
+  assign fen_fence_start = (fen_state_q != COH_FENCED) && (state_d == COH_FENCED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_low_q <= 1'b0;
+    end else if (fen_fence_start) begin
+      seen_low_q <= 1'b0;
+    end else if ((fen_state_q == COH_FENCED) && !cl_hn_coh_req) begin
+      seen_low_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Handshake outputs
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hn_cl_coh_ack <= 1'b0;
+      fen_all_join  <= 1'b0;
+    end else begin
+      hn_cl_coh_ack <= (state_d == COH_JOINED) || (state_d == COH_LEAVING);
+      fen_all_join  <= (fen_state_q == COH_IDLE) && (state_d == COH_JOINED);
+    end
+  end
+
+endmodule

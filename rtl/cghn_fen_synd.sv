@@ -1,0 +1,188 @@
+// ============================================================================
+// cghn_fen_synd.sv : syndrome arbiter and log FIFO
+// ============================================================================
+
+module cghn_fen_synd
+  import cghn_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      ing_fen_synd_valid,
+    input  synd_t     ing_fen_synd,
+    output logic      fen_ing_synd_ready,
+    input  logic      trk_fen_synd_valid,
+    input  synd_t     trk_fen_synd,
+    output logic      fen_trk_synd_ready,
+    input  logic      snp_fen_synd_valid,
+    input  synd_t     snp_fen_synd,
+    output logic      fen_snp_synd_ready,
+    input  logic      mem_fen_synd_valid,
+    input  synd_t     mem_fen_synd,
+    output logic      fen_mem_synd_ready,
+    input  cl_vec_t   fen_fence_start,
+    input  cl_vec_t   snp_fen_timeout,
+    input  cl_vec_t   trk_fen_timeout,
+    input  cl_vec_t   rsp_fen_timeout,
+    input  logic      reg_fen_synd_pop,
+    output logic      fen_reg_synd_valid,
+    output synd_t     fen_reg_synd,
+    output logic      fen_reg_synd_overflow,
+    output logic      fen_reg_synd_event,
+    output synd_src_e fen_reg_synd_src
+);
+
+  // Slots: the four unit sources, then the fence entries of this unit
+  localparam int unsigned SLOTS = 5;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned FENCE_SLOT = 4;
+  localparam int unsigned COUNT_W = $clog2(SYND_FIFO_DEPTH + 1);
+  localparam int unsigned CAUSE_W = 3;
+  localparam logic [COUNT_W-1:0] ONE_ENTRY = COUNT_W'(1);
+
+  logic    [  SLOTS-1:0] slot_valid_q;
+  synd_t                 slot_q          [     SLOTS];
+  logic    [  SLOTS-1:0] slot_in_valid;
+  synd_t                 slot_in         [     SLOTS];
+  logic    [  SLOTS-1:0] slot_ready;
+  logic    [  SLOTS-1:0] grant;
+  logic    [ SLOT_W-1:0] grant_index;
+  logic                  take;
+  synd_t                 entry;
+  logic                  fifo_push_ready;
+  logic                  fifo_pop;
+  logic    [COUNT_W-1:0] fifo_count;
+  cl_vec_t               fence_pending_q;
+  logic    [CAUSE_W-1:0] fence_cause_q   [N_CLUSTERS];
+  cl_vec_t               fence_pick;
+  cl_t                   fence_cluster;
+
+  // ==========================================================================
+  // Fence entries
+  // ==========================================================================
+
+  // Each fence is kept per cluster until logged, with the units that timed out
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fence
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fence_pending_q[c] <= 1'b0;
+        fence_cause_q[c]   <= '0;
+      end else if (fen_fence_start[c]) begin
+        fence_pending_q[c] <= 1'b1;
+        fence_cause_q[c]   <= {rsp_fen_timeout[c], trk_fen_timeout[c], snp_fen_timeout[c]};
+      end else if (fence_pick[c] && slot_ready[FENCE_SLOT]) begin
+        fence_pending_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  assign fence_pick = fence_pending_q & -fence_pending_q;
+
+  always_comb begin
+    fence_cluster = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (fence_pick[c]) begin
+        fence_cluster = cl_t'(c);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Source slots
+  // ==========================================================================
+
+  // Each source lands in a slot first, so that no ready depends on a valid
+  assign slot_in_valid = {
+    fence_pending_q != '0,
+    mem_fen_synd_valid,
+    snp_fen_synd_valid,
+    trk_fen_synd_valid,
+    ing_fen_synd_valid
+  };
+
+  assign slot_in[0] = ing_fen_synd;
+  assign slot_in[1] = trk_fen_synd;
+  assign slot_in[2] = snp_fen_synd;
+  assign slot_in[3] = mem_fen_synd;
+  assign slot_in[FENCE_SLOT] = '{
+          src: SYN_FENCE,
+          err: ERR_NONE,
+          cluster: 4'(fence_cluster),
+          ident: 12'(fence_cause_q[fence_cluster]),
+          rsvd: '0,
+          line: '0
+      };
+
+  assign slot_ready = ~slot_valid_q | grant;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_valid_q[s] <= 1'b0;
+      end else if (slot_ready[s]) begin
+        slot_valid_q[s] <= slot_in_valid[s];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slot_ready[s] && slot_in_valid[s]) begin
+        slot_q[s] <= slot_in[s];
+      end
+    end
+  end
+
+  assign fen_ing_synd_ready = slot_ready[0];
+  assign fen_trk_synd_ready = slot_ready[1];
+  assign fen_snp_synd_ready = slot_ready[2];
+  assign fen_mem_synd_ready = slot_ready[3];
+
+  // ==========================================================================
+  // Log
+  // ==========================================================================
+
+  cghn_rr_arb #(
+      .N(SLOTS)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (slot_valid_q),
+      .arb_advance  (1'b1),
+      .arb_gnt      (grant),
+      .arb_gnt_index(grant_index)
+  );
+
+  assign take = slot_valid_q != '0;
+  assign entry = slot_q[grant_index];
+
+  // An entry that finds the log full is counted and lost
+  assign fifo_pop = reg_fen_synd_pop && fen_reg_synd_valid;
+
+  cghn_fifo #(
+      .DEPTH(SYND_FIFO_DEPTH),
+      .WIDTH($bits(synd_t))
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(take),
+      .push_ready(fifo_push_ready),
+      .push_data (entry),
+      .pop_valid (fen_reg_synd_valid),
+      .pop_ready (fifo_pop),
+      .pop_data  (fen_reg_synd),
+      .count     (fifo_count)
+  );
+
+  // The overflow flag holds until software has drained the log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fen_reg_synd_overflow <= 1'b0;
+    end else if (take && !fifo_push_ready) begin
+      fen_reg_synd_overflow <= 1'b1;
+    end else if (fifo_pop && (fifo_count == ONE_ENTRY) && !take) begin
+      fen_reg_synd_overflow <= 1'b0;
+    end
+  end
+
+  assign fen_reg_synd_event = take;
+  assign fen_reg_synd_src   = entry.src;
+
+endmodule

@@ -1,0 +1,168 @@
+// ============================================================================
+// cghn_ing_req.sv : request channel checks and FIFO of one cluster
+// ============================================================================
+
+module cghn_ing_req
+  import cghn_pkg::*;
+#(
+    parameter int unsigned CLUSTER = 0
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  inst_t     soc_hn_instance,
+    input  logic      cl_hn_req_valid,
+    input  req_flit_t cl_hn_req_flit,
+    output logic      hn_cl_req_credit,
+    input  logic      fen_ing_active,
+    input  logic      fen_ing_join,
+    output logic      ing_trk_req_valid,
+    output ing_req_t  ing_trk_req,
+    input  logic      trk_ing_req_ready,
+    output txid_t     ing_lookup_txn_s1,
+    input  logic      ing_lookup_in_use_s1,
+    output logic      ing_set_valid_s1,
+    output txid_t     ing_set_txn_s1,
+    output logic      ing_err_valid_s1,
+    output ing_err_t  ing_err_s1,
+    output logic      ing_synd_valid_s1,
+    output synd_t     ing_synd_s1
+);
+
+  localparam int unsigned COUNT_W = $clog2(REQ_CREDITS + 1);
+
+  logic                    arrive_s0;
+  logic                    arrive_credit_s0;
+  logic                    valid_s1;
+  logic                    credit_s1;
+  req_flit_t               flit_s1;
+  logic                    take_s1;
+  err_e                    err_s1;
+  logic                    accept_s1;
+  logic                    refuse_s1;
+  logic                    fifo_pop_valid;
+  logic                    fifo_pop;
+  // The credits keep the FIFO from overflowing
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                    fifo_push_ready;
+  (* unused *)logic      [COUNT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [        1:0] credit_return;
+
+  // ==========================================================================
+  // Capture
+  // ==========================================================================
+
+  assign arrive_s0 = cl_hn_req_valid && fen_ing_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1  <= 1'b0;
+      credit_s1 <= 1'b0;
+    end else begin
+      valid_s1  <= arrive_s0;
+      credit_s1 <= arrive_credit_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_s0) begin
+      flit_s1 <= cl_hn_req_flit;
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  assign take_s1 = valid_s1 && fen_ing_active;
+  assign ing_lookup_txn_s1 = flit_s1.txn_id;
+
+  always_comb begin
+    if (!credit_s1) begin
+      err_s1 = ERR_NO_CREDIT;
+    end else if (^flit_s1) begin
+      err_s1 = ERR_PARITY;
+    end else if (flit_s1.op[3]) begin
+      err_s1 = ERR_OPCODE;
+    end else if (flit_s1.addr[OFFSET_W-1:0] != '0) begin
+      err_s1 = ERR_FIELD;
+    end else if (flit_s1.addr[IL_LSB+:IL_W] != soc_hn_instance) begin
+      err_s1 = ERR_QUARTER;
+    end else if (ing_lookup_in_use_s1) begin
+      err_s1 = ERR_DUP_ID;
+    end else begin
+      err_s1 = ERR_NONE;
+    end
+  end
+
+  assign accept_s1 = take_s1 && (err_s1 == ERR_NONE);
+  assign refuse_s1 = take_s1 && (err_s1 != ERR_NONE);
+
+  // ==========================================================================
+  // Request FIFO
+  // ==========================================================================
+
+  // A cluster that leaves coherency loses the requests still queued here, so
+  // the FIFO drains while the cluster is inactive.
+  assign fifo_pop  = fifo_pop_valid && (trk_ing_req_ready || !fen_ing_active);
+
+  cghn_fifo #(
+      .DEPTH(REQ_CREDITS),
+      .WIDTH($bits(ing_req_t))
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(accept_s1),
+      .push_ready(fifo_push_ready),
+      .push_data ({flit_s1.op, flit_s1.txn_id, addr_to_line(flit_s1.addr)}),
+      .pop_valid (fifo_pop_valid),
+      .pop_ready (fifo_pop),
+      .pop_data  (ing_trk_req),
+      .count     (fifo_count)
+  );
+
+  assign ing_trk_req_valid = fifo_pop_valid && fen_ing_active;
+  assign ing_set_valid_s1  = accept_s1;
+  assign ing_set_txn_s1    = flit_s1.txn_id;
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+
+  // A refused request frees its credit at once. One sent without a credit
+  // consumed none.
+  assign credit_return = {
+    fifo_pop && fen_ing_active, refuse_s1 && (err_s1 != ERR_NO_CREDIT)
+  };
+
+  cghn_ing_credit #(
+      .CREDITS(REQ_CREDITS)
+  ) u_credit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fen_ing_active      (fen_ing_active),
+      .fen_ing_join        (fen_ing_join),
+      .cl_ing_arrive_s0    (arrive_s0),
+      .ing_arrive_credit_s0(arrive_credit_s0),
+      .ing_credit_return   (credit_return),
+      .hn_cl_credit        (hn_cl_req_credit)
+  );
+
+  // ==========================================================================
+  // Error response and syndrome
+  // ==========================================================================
+
+  assign ing_err_valid_s1 = refuse_s1;
+  assign ing_err_s1 = '{cluster: cl_t'(CLUSTER), txn_id: flit_s1.txn_id, err: err_s1};
+
+  assign ing_synd_valid_s1 = refuse_s1;
+  assign ing_synd_s1 = '{
+          src: SYN_INGRESS,
+          err: err_s1,
+          cluster: 4'(CLUSTER),
+          ident: 12'(flit_s1.txn_id),
+          rsvd: '0,
+          line: 32'(addr_to_line(flit_s1.addr))
+      };
+
+endmodule
