@@ -15,6 +15,9 @@ rtl/cghn_ing_synd.sv
 rtl/cghn_ingress.sv
 rtl/cghn_tracker.sv
 rtl/cghn_sf.sv
+rtl/cghn_snp_entry.sv
+rtl/cghn_snp_port.sv
+rtl/cghn_snp_synd.sv
 rtl/cghn_snoop.sv
 rtl/cghn_scrub.sv
 rtl/cghn_mem.sv

@@ -9,3 +9,6 @@ rtl/assert/cghn_rsp_chk.sv
 rtl/assert/cghn_fence_chk.sv
 rtl/assert/cghn_regs_chk.sv
 rtl/assert/cghn_edge_bind.sv
+rtl/assert/cghn_snoop_chk.sv
+rtl/assert/cghn_scrub_chk.sv
+rtl/assert/cghn_snoop_bind.sv
