@@ -1,0 +1,537 @@
+# ============================================================================
+# Makefile : lint, tests, synthesis checks and mutants
+# ============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += --jobs=$(shell nproc)
+endif
+MAKEFLAGS += --output-sync=target --no-print-directory
+
+include tools/tools.mk
+
+.PHONY: help ci lint lint-parts test test-unit test-top elab elab-parts synth \
+        pnr model mutants mutants-ci tools-check clean FORCE
+
+# ============================================================================
+# Design
+# ============================================================================
+
+TOP          := cghn_top
+BUILDS       := default min mid max
+LIST_default := rtl/cghn.f
+LIST_min     := rtl/cghn_min.f
+LIST_mid     := rtl/cghn_mid.f
+LIST_max     := rtl/cghn_max.f
+SIM_LIST     := rtl/cghn_sim.f
+
+MACROS       := fakeram7_256x256 fakeram_512x8 fakeregfile_64x64
+MACRO_STUBS  := $(MACROS:%=syn/stubs/%.sv)
+
+# Parameter defines of a build, as its list's +define+ lines give them
+build_defines = $(if $(LIST_$1),$(shell sed -n \
+  's/^[[:space:]]*\(+define+[^[:space:]]*\).*/\1/p' $(LIST_$1) 2>/dev/null),\
+  +define+UNKNOWN_BUILD_$1)
+
+# Files that the lists name, nested lists included, and that are missing
+FLIST_MISSING = awk ' \
+  function walk(list,    status, line, words, count, i, probe) { \
+    while ((status = (getline line < list)) > 0) { \
+      sub(/\/\/.*/, "", line); \
+      count = split(line, words); \
+      for (i = 1; i <= count; i++) { \
+        if (words[i] == "-f" || words[i] == "-F") { walk(words[++i]); continue } \
+        if (words[i] ~ /^-(y|I|top|-top|G)$$/) { i++; continue } \
+        if (words[i] ~ /^[-+]/) continue; \
+        if ((getline probe < words[i]) < 0) print words[i]; \
+        close(words[i]) \
+      } \
+    } \
+    if (status < 0) print list; \
+    close(list) \
+  } \
+  BEGIN { for (i = 1; i < ARGC; i++) walk(ARGV[i]) }'
+list_missing = $(strip $(shell $(FLIST_MISSING) $1))
+
+# Files of a build and of the simulation list that are missing
+build_missing = $(call list_missing,$(LIST_$1) $(SIM_LIST))
+
+# Builds that lack a list or a file
+ifneq ($(filter ci lint elab,$(MAKECMDGOALS)),)
+INCOMPLETE := $(strip $(foreach build,$(BUILDS),\
+                $(if $(call build_missing,$(build)),$(build))))
+endif
+
+# What exists before the top does
+PARTS        := $(wildcard rtl/cghn_pkg.sv rtl/prim/*.sv)
+PART_MODELS  := $(wildcard rtl/macro/*.sv)
+
+# ============================================================================
+# Help
+# ============================================================================
+
+help:
+	@echo "make ci            lint, test and elab, as CI runs them"
+	@echo "make lint          Verilator and slang on every shipped build"
+	@echo "make test          unit and top-level tests in both simulators"
+	@echo "make test-unit     unit testbenches only"
+	@echo "make test-top      top-level tests only"
+	@echo "make elab          synthesis lint of every shipped build"
+	@echo "make synth         synthesis and timing of the full-size design"
+	@echo "make pnr           place and route"
+	@echo "make model         protocol models"
+	@echo "make mutants       every row of the mutant table"
+	@echo "make tools-check   the tools that CI needs, with their versions"
+	@echo "Options: TEST=name, SIMS='verilator fourstate', TEST_TIMEOUT=seconds"
+
+# ============================================================================
+# CI
+# ============================================================================
+
+MUTANT_TABLE   := dv/mutants.tsv
+
+# Tests run last, so their count closes the output.
+ci:
+	@status=0; \
+	$(MAKE) --keep-going lint elab $(if $(call mutant_rows,ci),mutants-ci) \
+	  || status=1; \
+	$(MAKE) test || status=1; \
+	exit $$status
+
+tools-check:
+	@status=0; \
+	for tool in $(VERILATOR) $(SLANG) $(TOOLS_CI) g++ make; do \
+	  if ! command -v $$tool > /dev/null; then \
+	    echo "tools-check: $$tool is not installed"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+	@for tool in $(VERILATOR) $(SLANG); do \
+	  $$tool --version | head -n 1; \
+	done
+	@$(foreach tool,$(TOOLS_ALL),! command -v $(tool) > /dev/null \
+	  || $(call TOOL_VERSION,$(tool));)
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+VERILATOR := verilator
+SLANG     := slang
+LINT_DIR  := build/lint
+
+VL_LINT_FLAGS := --lint-only -Wall --timescale 1ns/1ps rtl/lint.vlt
+
+# slang warnings, all on but these:
+#   unused-package-*  The package holds the types and widths of every build,
+#                     and one build or unit uses only some of them.
+#   unused-def        Small builds map every array to flops, and the macro
+#                     models in the simulation list then go unused.
+#   useless-cast      A cast to a parameter width does nothing at some
+#                     parameter values and is needed at others.
+#   sign-compare,     Loop indices and parameters are int, and comparing or
+#   sign-conversion   casting them to unsigned widths is intended. Verilator
+#                     checks the widths.
+SLANG_FLAGS := --timescale 1ns/1ps --error-limit 0 -Weverything -Werror \
+               -Wno-unused-package-parameter \
+               -Wno-unused-package-subroutine \
+               -Wno-unused-package-typedef \
+               -Wno-unused-def \
+               -Wno-useless-cast \
+               -Wno-sign-compare \
+               -Wno-sign-conversion
+
+LINT_TARGETS := $(BUILDS:%=lint-%)
+LOG_LINES    := 40
+
+.PHONY: $(LINT_TARGETS)
+
+lint: $(if $(INCOMPLETE),lint-parts) $(LINT_TARGETS)
+	@echo "lint: every build is clean"
+
+$(LINT_TARGETS): lint-%:
+	@mkdir -p $(LINT_DIR)
+	@missing="$(call build_missing,$*)"; \
+	if [ -n "$$missing" ]; then \
+	  echo "lint $*: FAILED, missing: $$missing"; \
+	  exit 1; \
+	fi
+	@sources="$(call build_defines,$*) -f $(SIM_LIST)"; \
+	status=0; \
+	$(VERILATOR) $(VL_LINT_FLAGS) --top-module $(TOP) $$sources \
+	  > $(LINT_DIR)/$*.verilator.log 2>&1 || status=1; \
+	$(SLANG) $(SLANG_FLAGS) --top $(TOP) $$sources \
+	  > $(LINT_DIR)/$*.slang.log 2>&1 || status=1; \
+	if [ $$status -eq 0 ]; then \
+	  echo "lint $*: clean"; \
+	else \
+	  head -n $(LOG_LINES) $(LINT_DIR)/$*.verilator.log; \
+	  head -n $(LOG_LINES) $(LINT_DIR)/$*.slang.log; \
+	  echo "lint $*: FAILED, logs in $(LINT_DIR)/$*.*.log"; \
+	  exit 1; \
+	fi
+
+# Without a complete build, lint the package, primitives and macro models.
+lint-parts:
+	@mkdir -p $(LINT_DIR)
+	@status=0; \
+	$(VERILATOR) $(VL_LINT_FLAGS) -Wno-MULTITOP $(PARTS) $(PART_MODELS) \
+	  > $(LINT_DIR)/parts.verilator.log 2>&1 || status=1; \
+	$(SLANG) $(SLANG_FLAGS) $(PARTS) $(PART_MODELS) \
+	  > $(LINT_DIR)/parts.slang.log 2>&1 || status=1; \
+	head -n $(LOG_LINES) $(LINT_DIR)/parts.verilator.log; \
+	head -n $(LOG_LINES) $(LINT_DIR)/parts.slang.log; \
+	if [ $$status -eq 0 ]; then \
+	  echo "lint parts: clean ($(words $(PARTS) $(PART_MODELS)) files)"; \
+	else \
+	  echo "lint parts: FAILED"; \
+	fi; \
+	echo "lint: $(TOP) cannot be linted in builds: $(INCOMPLETE)"; \
+	exit 1
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+TEST_DIR     := build/test
+SIMS         ?= verilator fourstate
+TEST_TIMEOUT ?= 300
+TEST         ?=
+
+UNIT_LISTS   := $(wildcard dv/unit/*/tb_*.f)
+UNIT_TESTS   := $(basename $(notdir $(UNIT_LISTS)))
+unit_list     = $(filter %/$1.f,$(UNIT_LISTS))
+
+TOP_TB       := tb_cghn_top
+TOP_TB_LIST  := dv/tb/tb_cghn_top.f
+TOP_TESTS    := dv/tests/top.list
+KNOWN_FAIL   := dv/tests/known_fail.list
+
+# One run a line of the test list, named test.build.seed
+TOP_RUNS := $(shell awk ' \
+  { sub(/#.*/, "") } \
+  NF == 0 { next } \
+  NF > 3 || $$2 !~ /^[0-9]+$$/ || ($$3 != "" && $$3 !~ /^(default|min|mid|max)$$/) \
+    { print "unparsed-line-" NR ".default.0"; next } \
+  { print $$1 "." ($$3 == "" ? "default" : $$3) "." $$2 }' $(TOP_TESTS) 2>/dev/null)
+
+run_test_name = $(firstword $(subst ., ,$1))
+run_build     = $(word 2,$(subst ., ,$1))
+run_seed      = $(word 3,$(subst ., ,$1))
+
+ifneq ($(TEST),)
+UNIT_TESTS := $(filter $(TEST) $(addprefix tb_,$(TEST)),$(UNIT_TESTS))
+TOP_RUNS   := $(foreach run,$(TOP_RUNS),$(if $(filter $(TEST),$(run) \
+                $(call run_test_name,$(run))),$(run)))
+endif
+
+UNIT_RESULTS := $(foreach sim,$(SIMS),$(UNIT_TESTS:%=$(TEST_DIR)/$(sim)/unit/%.result))
+TOP_RESULTS  := $(foreach sim,$(SIMS),$(TOP_RUNS:%=$(TEST_DIR)/$(sim)/top/%.result))
+
+# Verilator
+VL_DIR           := $(TEST_DIR)/verilator
+VL_BUILD_JOBS    ?= 2
+VL_BUILD_TIMEOUT ?= 600
+VL_UNIT_SEED     := 1
+
+# Models are compiled without C++ optimisation, which builds them in less
+# than half the time; the tests are short, so the slower model costs less.
+VL_CXX_OPT       ?= -O0
+VL_TEST_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
+                    --x-assign unique --x-initial unique --timescale 1ns/1ps \
+                    -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VL_BUILD_JOBS) \
+                    -MAKEFLAGS 'OPT_FAST=$(VL_CXX_OPT) OPT_SLOW=$(VL_CXX_OPT) \
+                    OPT_GLOBAL=$(VL_CXX_OPT)'
+
+vl_run_flags      = +verilator+seed+$1 +verilator+rand+reset+2 \
+                    +verilator+coverage+file+$(VL_DIR)/coverage/$2.dat
+
+# Four-state simulator
+FS_DIR           := $(TEST_DIR)/fourstate
+FS_UNIT_SEED     := 1
+
+# Run one test and write one result line:
+# status, simulator, kind, run, test, reason.
+# $(call run_test,command,pass text,run,test,model status file,lists)
+define run_test
+	@mkdir -p $(@D)
+	@log=$(@:.result=.log); \
+	sim=$(word 3,$(subst /, ,$@)); \
+	kind=$(word 4,$(subst /, ,$@)); \
+	model="$(strip $5)"; \
+	missing="$(if $(strip $6),$(call list_missing,$6))"; \
+	case $4 in \
+	  unparsed-line-*) reason="could not run, unparsed line in $(TOP_TESTS)" ;; \
+	  *) reason= ;; \
+	esac; \
+	if [ -n "$$reason" ]; then \
+	  :; \
+	elif [ -n "$$missing" ]; then \
+	  reason="could not run, missing $$missing"; \
+	elif [ -n "$$model" ] && [ "$$(cat $$model)" != ok ]; then \
+	  reason="could not run, $$(cat $$model)"; \
+	else \
+	  rc=0; \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) $1 > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
+	    reason="time-out after $(TEST_TIMEOUT) s"; \
+	  elif [ $$rc -ne 0 ]; then \
+	    reason="exit code $$rc"; \
+	  elif ! grep -q '$2' $$log; then \
+	    reason="no $2 line"; \
+	  fi; \
+	fi; \
+	status=$$([ -z "$$reason" ] && echo PASS || echo FAIL); \
+	printf '%s\t%s\t%s\t%s\t%s\t%s\n' $$status $$sim $$kind $3 $4 \
+	  "$${reason:--}" > $@
+endef
+
+# Build one Verilator model and write ok or the reason it failed.
+# $(call vl_build,top module,sources,lists)
+define vl_build
+	@mkdir -p $(@D)
+	@obj=$(@:.model=.obj); \
+	missing="$(call list_missing,$3)"; \
+	if [ -n "$$missing" ]; then \
+	  echo "missing $$missing" > $@; \
+	elif env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	    timeout --kill-after=10 $(VL_BUILD_TIMEOUT) $(VERILATOR) \
+	    $(VL_TEST_FLAGS) --top-module $1 -Mdir $$obj -o $1 $2 \
+	    > $(@:.model=.build.log) 2>&1; then \
+	  echo ok > $@; \
+	else \
+	  echo "build error, see $(@:.model=.build.log)" > $@; \
+	fi
+endef
+
+# Parts of a top-level run, for the recipes below
+top_name  = $(call run_test_name,$*)
+top_build = $(call run_build,$*)
+top_seed  = $(call run_seed,$*)
+top_args  = +test=$(top_name) +seed=$(top_seed)
+top_lists = $(LIST_$(top_build)) $(TOP_TB_LIST)
+
+# Commands of one run
+vl_unit_build = $(call vl_build,$*,-f $(call unit_list,$*),$(call unit_list,$*))
+vl_top_build  = $(call vl_build,$(TOP_TB),$(call build_defines,$*) \
+                  -f $(TOP_TB_LIST),$(LIST_$*) $(TOP_TB_LIST))
+vl_unit_run   = $(VL_DIR)/unit/$*.obj/$* +seed=$(VL_UNIT_SEED) \
+                  $(call vl_run_flags,$(VL_UNIT_SEED),unit.$*)
+vl_top_run    = $(VL_DIR)/top/$(top_build).obj/$(TOP_TB) $(top_args) \
+                  $(call vl_run_flags,$(top_seed),top.$*)
+fs_unit_run   = $(call SIM_RUN,$*,-f $(call unit_list,$*) +seed=$(FS_UNIT_SEED),\
+                  $(FS_UNIT_SEED),$(FS_DIR)/cache/$*)
+fs_top_run    = $(call SIM_RUN,$(TOP_TB),$(call build_defines,$(top_build)) \
+                  -f $(TOP_TB_LIST) $(top_args),$(top_seed),\
+                  $(FS_DIR)/cache/top.$(top_build))
+
+$(VL_DIR)/unit/%.model: FORCE
+	$(vl_unit_build)
+
+$(VL_DIR)/top/%.model: FORCE
+	$(vl_top_build)
+
+.SECONDEXPANSION:
+.SECONDARY:
+
+$(VL_DIR)/unit/%.result: $(VL_DIR)/unit/%.model FORCE
+	@mkdir -p $(VL_DIR)/coverage
+	$(call run_test,$(vl_unit_run),PASS,$*,$*,$<,)
+
+$(VL_DIR)/top/%.result: $(VL_DIR)/top/$$(call run_build,$$*).model FORCE
+	@mkdir -p $(VL_DIR)/coverage
+	$(call run_test,$(vl_top_run),TEST PASSED,$*,$(top_name),$<,)
+
+$(FS_DIR)/unit/%.result: FORCE
+	@mkdir -p $(FS_DIR)/cache/$*
+	$(call run_test,$(fs_unit_run),PASS,$*,$*,,$(call unit_list,$*))
+
+$(FS_DIR)/top/%.result: FORCE
+	@mkdir -p $(FS_DIR)/cache/top.$(top_build)
+	$(call run_test,$(fs_top_run),TEST PASSED,$*,$(top_name),,$(top_lists))
+
+# Print every result and close with the counts. Known failures count apart,
+# and a result that is missing counts as failed.
+# $(call test_summary,result files,extra failure lines)
+define test_summary
+	@known=$$(sed 's/#.*//' $(KNOWN_FAIL) 2>/dev/null | awk 'NF { print $$1 }' \
+	  || true); \
+	for result in $1; do \
+	  if [ -s $$result ]; then cat $$result; \
+	  else printf 'FAIL\t-\t-\t%s\t-\tcould not run\n' $$result; fi; \
+	done | awk -F'\t' -v known="$$known" -v extra='$2' ' \
+	  BEGIN { split(known, names, " "); for (i in names) is_known[names[i]] = 1 } \
+	  { \
+	    label = ($$1 == "PASS") ? "pass" : "FAIL"; \
+	    if (is_known[$$4] || is_known[$$5]) { \
+	      label = "known"; known_count++; \
+	      if ($$1 == "PASS") $$6 = "passes now"; \
+	    } else if ($$1 == "PASS") passed++; \
+	    else failed++; \
+	    printf "%-6s %-10s %-5s %-40s %s\n", label, $$2, $$3, $$4, \
+	      ($$6 == "-" ? "" : $$6); \
+	  } \
+	  END { \
+	    if (extra != "") { print "FAIL   " extra; failed++ } \
+	    printf "%d known failures\n", known_count; \
+	    printf "%d passed, %d failed\n", passed, failed; \
+	    exit (failed > 0) \
+	  }'
+endef
+
+# A full run needs the top-level list, and a named run needs a match.
+top_list_error = $(if $(TEST),$(if $(UNIT_TESTS)$(TOP_RUNS),,no test matches \
+                   TEST=$(TEST)),$(if $(wildcard $(TOP_TESTS)),,$(TOP_TESTS) \
+                   is missing))
+
+test: $(UNIT_RESULTS) $(TOP_RESULTS)
+	$(call test_summary,$^,$(top_list_error))
+
+test-unit: $(UNIT_RESULTS)
+	$(call test_summary,$^,$(if $(TEST),$(top_list_error)))
+
+test-top: $(TOP_RESULTS)
+	$(call test_summary,$^,$(top_list_error))
+
+# ============================================================================
+# Synthesis lint
+# ============================================================================
+
+ELAB_DIR     := build/elab
+ELAB_TARGETS := $(BUILDS:%=elab-%)
+
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(if $(INCOMPLETE),elab-parts) $(ELAB_TARGETS)
+	@echo "elab: every build is clean"
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(ELAB_DIR)
+	@missing="$(call list_missing,$(LIST_$*))"; \
+	if [ -n "$$missing" ]; then \
+	  echo "elab $*: FAILED, missing: $$missing"; \
+	  exit 1; \
+	fi
+	@if $(call SYN_LINT,$(TOP),-f $(LIST_$*) $(MACRO_STUBS),$(MACROS)) \
+	    > $(ELAB_DIR)/$*.log 2>&1; then \
+	  echo "elab $*: clean"; \
+	else \
+	  head -n $(LOG_LINES) $(ELAB_DIR)/$*.log; \
+	  echo "elab $*: FAILED, log in $(ELAB_DIR)/$*.log"; \
+	  exit 1; \
+	fi
+
+# Without a complete build, check each primitive as its own top.
+elab-parts:
+	@mkdir -p $(ELAB_DIR)
+	@for part in $(notdir $(basename $(filter rtl/prim/%,$(PARTS)))); do \
+	  if $(call SYN_LINT,$$part,$(PARTS) $(MACRO_STUBS),$(MACROS)) \
+	      > $(ELAB_DIR)/$$part.log 2>&1; then \
+	    echo "elab $$part: clean"; \
+	  else \
+	    head -n $(LOG_LINES) $(ELAB_DIR)/$$part.log; \
+	    echo "elab $$part: FAILED"; \
+	  fi; \
+	done
+	@echo "elab: $(TOP) cannot be checked in builds: $(INCOMPLETE)"
+	@exit 1
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+FLOW_HOME     ?= /opt/orfs/flow
+ASAP7_LIBS    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_DIR     := build/synth
+
+# Slow corner, regular threshold voltage; macro libraries last
+SYNTH_LIBS    := $(ASAP7_LIBS)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIBS)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(ASAP7_LIBS)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIBS)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                 $(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(MACROS:%=$(ASAP7_LIBS)/%.lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_SETTINGS = top=$(TOP) flist=$(LIST_default) sdc=syn/cghn.sdc \
+                 out=$(SYNTH_DIR) threads=$(shell nproc) 'libs=$(SYNTH_LIBS)' \
+                 'dont_use=$(SYNTH_DONT_USE)' 'blackboxes=$(MACROS)' \
+                 'sources=$(MACRO_STUBS)'
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@missing="$(call list_missing,$(LIST_default)) \
+	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS))"; \
+	missing=$$(echo $$missing); \
+	if [ -n "$$missing" ]; then \
+	  echo "synth: FAILED, missing: $$missing"; \
+	  exit 1; \
+	fi
+	@echo "synth: $(TOP), log in $(SYNTH_DIR)/synth.log"
+	@$(call SYN_RUN,$(SYNTH_SETTINGS)) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n $(LOG_LINES) $(SYNTH_DIR)/synth.log; exit 1; }
+	@cat $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/wns.rpt $(SYNTH_DIR)/tns.rpt
+	@echo "synth: reports in $(SYNTH_DIR)"
+
+# ============================================================================
+# Layout and models
+# ============================================================================
+
+pnr:
+	@echo "pnr: place and route is not yet set up"
+	@exit 1
+
+model:
+	@test -f model/run.sh || { echo "model: model/run.sh is missing"; exit 1; }
+	bash model/run.sh
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+MUTANT_DIR  := build/mutants
+MUTANT_SIM  := verilator
+
+# Row ids and the tests that they name; $1 is ci for the rows marked for CI
+mutant_rows  = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
+                 && ("$1" != "ci" || $$8 == "yes") { print $$1 }' \
+                 $(MUTANT_TABLE) 2>/dev/null)
+mutant_tests = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
+                 && ("$1" != "ci" || $$8 == "yes") && $$6 != "-" { print $$6 }' \
+                 $(MUTANT_TABLE) 2>/dev/null | sort -u)
+
+# Every test that a mutant names has to pass first, or a kill means nothing.
+# $(call run_mutants,rows,tests,summary options)
+define run_mutants
+	@if [ -z "$(strip $1)" ]; then \
+	  echo "mutants: no row to run in $(MUTANT_TABLE)"; exit 1; \
+	fi
+	@$(MAKE) test TEST="$(strip $2)" SIMS=$(MUTANT_SIM) \
+	  || { echo "mutants: a named test fails on the design itself"; exit 1; }
+	@$(MAKE) $(patsubst %,$(MUTANT_DIR)/%.status,$1) || true
+	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_DIR=$(MUTANT_DIR) \
+	  scripts/mutant_run.sh --summary $3 $1
+endef
+
+mutants:
+	$(call run_mutants,$(call mutant_rows,all),$(call mutant_tests,all),--record)
+
+mutants-ci:
+	$(call run_mutants,$(call mutant_rows,ci),$(call mutant_tests,ci),)
+
+$(MUTANT_DIR)/%.status: FORCE
+	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_DIR=$(MUTANT_DIR) \
+	  MUTANT_SIM=$(MUTANT_SIM) MUTANT_TIMEOUT=$(TEST_TIMEOUT) \
+	  scripts/mutant_run.sh $*
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+
+clean:
+	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(SYNTH_DIR) $(MUTANT_DIR)
+
+FORCE:

@@ -1,0 +1,225 @@
+#!/usr/bin/env bash
+# ============================================================================
+# mutants_draw.sh : draw mutant lines and their faults into the table
+# ============================================================================
+
+set -euo pipefail
+
+count=${1:-30}
+seed=${2:-congaree}
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=${MUTANT_TABLE:-dv/mutants.tsv}
+cd "$root"
+
+if [ -n "${MUTANT_SOURCES:-}" ]; then
+  read -r -a sources <<< "$MUTANT_SOURCES"
+else
+  sources=()
+  for file in rtl/cghn_*.sv; do
+    [[ $file == *_pkg.sv ]] || sources+=("$file")
+  done
+fi
+if [ ${#sources[@]} -eq 0 ] || [ ! -f "${sources[0]}" ]; then
+  echo "mutants_draw: no unit sources found" >&2
+  exit 1
+fi
+if [ ! -f "$table" ]; then
+  echo "mutants_draw: $table is missing" >&2
+  exit 1
+fi
+if ! command -v openssl > /dev/null; then
+  echo "mutants_draw: openssl is needed for the random stream" >&2
+  exit 1
+fi
+
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# ============================================================================
+# Operators
+# ============================================================================
+
+# One Perl program finds the operators that fit a line (scan) and applies
+# one of them (apply). Control lines assign state, enables, valid, ready or
+# a next state inside always_ff or always_comb. Reset branches are left out,
+# because a fault there is caught by any test.
+fault_program='
+  use strict;
+  use warnings;
+  my $paren   = qr/(\((?:[^()]++|(?-1))*\))/;
+  my $operand = qr/!?\s*(?:[\w.]+(?:\[[^\]]*\])*|(\((?:[^()]++|(?-1))*\)))/;
+  my $assign  = qr/([\w.]+)((?:\[[^\]]*\])*\s*(?:<=|(?<![=!<>])=(?!=))\s*)([^;]*?)\s*;\s*$/;
+  my $number  = qr/^(?:\d*\x27[sS]?[bBdDhHoO]?[0-9a-fA-F_xXzZ]+|\d+)$/;
+  my $control = qr/(?:^|[_.])(?:state|valid|ready|en|enable|next|busy|pending|full|empty|grant|ack|stall|hold|fence|credit)(?:[_.]|$)/;
+  my $flag    = qr/(?:^|[_.])(?:valid|ready|en|enable|busy|pending|full|empty|ack|stall)(?:[_.]|$)/;
+  my $valid   = qr/(?:^|[_.])valid(?:[_.]|$)/;
+  my $literal = qr/(\d+)\x27d(\d+)|((?:[<>]=?|==|!=|\+|-)\s*)(\d+)\b(?!\x27)/;
+
+  # Text inside brackets is masked, so that widths and indices keep their
+  # constants.
+  sub unbracketed {
+    my ($code) = @_;
+    my $depth = 0;
+    return join "", map {
+      $depth++ if $_ eq "[";
+      my $char = $depth ? "#" : $_;
+      $depth-- if $_ eq "]" && $depth;
+      $char;
+    } split //, $code;
+  }
+  my $skip    = qr/^\s*(?:input|output|inout|localparam|parameter|typedef|import|module|endmodule|function|endfunction|task|endtask|package|logic|wire|reg|bit|int|genvar|assert|assume|cover|property|endproperty|sequence|for|`)|\$(?:error|fatal|warning|info|display)|\brst_n\b/;
+
+  sub fits {
+    my ($code, $in_always) = @_;
+    my @ops;
+    my ($lhs, $op, $rhs) = $code =~ $assign;
+    push @ops, "invert_condition" if $code =~ /\bif\s*\(/;
+    push @ops, "and_to_or" if $code =~ /&&/;
+    push @ops, "or_to_and" if $code =~ /\|\|/;
+    push @ops, "eq_to_ne" if $code =~ /(?<![=!<>])==(?!=)/;
+    push @ops, "ne_to_eq" if $code =~ /(?<![!=])!=(?!=)/;
+    push @ops, "constant_plus_one" if unbracketed($code) =~ $literal;
+    push @ops, "drop_enable_term" if $code =~ /&&\s*$operand/;
+    push @ops, "drop_negation" if $code =~ /!(?!=)\s*[\w(]/;
+    if (defined $lhs && $rhs !~ $number) {
+      push @ops, "invert_value" if $in_always && $lhs =~ $flag;
+      push @ops, "stuck_low", "stuck_high" if $lhs =~ $valid;
+    }
+    my $is_control = (defined $lhs && $in_always && $lhs =~ $control) ? 1 : 0;
+    return ($is_control, @ops);
+  }
+
+  sub apply {
+    my ($text, $op) = @_;
+    my ($code, $comment) = ($text =~ /^(.*?)(\s*\/\/.*)?$/);
+    $comment //= "";
+    if    ($op eq "invert_condition") { $code =~ s/\bif\s*$paren/if (!$1)/ }
+    elsif ($op eq "and_to_or")        { $code =~ s/&&/||/ }
+    elsif ($op eq "or_to_and")        { $code =~ s/\|\|/&&/ }
+    elsif ($op eq "eq_to_ne")         { $code =~ s/(?<![=!<>])==(?!=)/!=/ }
+    elsif ($op eq "ne_to_eq")         { $code =~ s/(?<![!=])!=(?!=)/==/ }
+    elsif ($op eq "constant_plus_one" && unbracketed($code) =~ $literal) {
+      my ($start, $end) = ($-[0], $+[0]);
+      my $value = defined $1
+        ? do { my $v = $2 + 1; $v = $2 - 1 if $v >= 2 ** $1; "$1\x27d$v" }
+        : $3 . ($4 + 1);
+      substr($code, $start, $end - $start) = $value;
+    }
+    elsif ($op eq "drop_enable_term") { $code =~ s/\s*&&\s*$operand// }
+    elsif ($op eq "drop_negation")    { $code =~ s/!(?!=)\s*(?=[\w(])// }
+    elsif ($op eq "invert_value")     { $code =~ s/$assign/$1$2~($3);/ }
+    elsif ($op eq "stuck_low")        { $code =~ s/$assign/$1$2\x270;/ }
+    elsif ($op eq "stuck_high")       { $code =~ s/$assign/$1$2\x271;/ }
+    return $code . $comment;
+  }
+
+  my $mode = shift @ARGV;
+  if ($mode eq "apply") {
+    print apply($ENV{TEXT}, $ENV{OPERATOR});
+    exit 0;
+  }
+  for my $file (@ARGV) {
+    open(my $in, "<", $file) or die "cannot read $file\n";
+    my ($in_comment, $in_always, $depth, $opened, $reset_depth) = (0, 0, 0, 0, -1);
+    while (my $text = <$in>) {
+      chomp $text;
+      my $code = $text;
+      if ($in_comment) {
+        if ($code =~ s/^.*?\*\///) { $in_comment = 0 } else { next }
+      }
+      $code =~ s/\/\*.*?\*\///g;
+      $in_comment = 1 if $code =~ s/\/\*.*$//;
+      $code =~ s/\/\/.*$//;
+
+      # Block tracking
+      if ($code =~ /\balways_(?:ff|comb)\b/) { ($in_always, $depth, $opened) = (1, 0, 0) }
+      my $always_line = $in_always;
+      my $reset_open = $reset_depth >= 0;
+      if ($in_always) {
+        $reset_depth = $depth if $code =~ /\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b/;
+        for my $word ($code =~ /\b(begin|end)\b/g) {
+          if ($word eq "begin") {
+            ($depth, $opened) = ($depth + 1, 1);
+          } else {
+            $depth--;
+            $reset_depth = -1 if $depth <= $reset_depth;
+          }
+        }
+        $in_always = 0 if ($opened && $depth <= 0) || (!$opened && $code =~ /;/);
+      }
+      my $reset_line = $reset_open && $reset_depth >= 0;
+      next if $reset_line || $code !~ /\S/ || $code =~ $skip || $text =~ /\t/;
+      next if !$always_line && $code =~ /\b(?:if|else)\b.*\bbegin\s*:/;
+
+      my ($is_control, @ops) = fits($code, $always_line);
+      next unless @ops;
+      (my $trimmed = $text) =~ s/^\s+|\s+$//g;
+      print join("\t", $file, $., $is_control, $trimmed, join(",", @ops)), "\n";
+    }
+    close($in);
+  }
+'
+
+# Each candidate is printed as file, line, control (1 or 0), text and the
+# operators that fit it.
+perl -e "$fault_program" scan "${sources[@]}" > "$work/candidates"
+
+# Lines already in the table are not drawn again.
+awk -F'\t' 'NR == FNR { if ($1 !~ /^(#|id$)/) seen[$2 "\t" $3] = 1; next }
+            !(($1 "\t" $2) in seen)' "$table" "$work/candidates" \
+  > "$work/fresh"
+
+# ============================================================================
+# Draw
+# ============================================================================
+
+random_bytes() {
+  openssl enc -aes-256-ctr -pass "pass:$seed-$1" -nosalt -pbkdf2 \
+    < /dev/zero 2> /dev/null
+}
+
+control_count=$(( count / 2 ))
+awk -F'\t' '$3 == 1' "$work/fresh" \
+  | shuf -n "$control_count" --random-source=<(random_bytes control) \
+  > "$work/drawn"
+other_count=$(( count - $(wc -l < "$work/drawn") ))
+grep -v -x -F -f "$work/drawn" "$work/fresh" \
+  | shuf -n "$other_count" --random-source=<(random_bytes other) \
+  >> "$work/drawn" || true
+
+if [ ! -s "$work/drawn" ]; then
+  echo "mutants_draw: no line left to draw" >&2
+  exit 1
+fi
+
+# ============================================================================
+# Faults
+# ============================================================================
+
+# The operator of a line is chosen by a checksum of its place and the seed,
+# so a draw can be repeated.
+next_id=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n }
+                      END { print max + 1 }' "$table")
+
+while IFS=$'\t' read -r file line _ text operators; do
+  IFS=, read -r -a choices <<< "$operators"
+  sum=$(printf '%s:%s:%s' "$seed" "$file" "$line" | cksum | cut -d ' ' -f 1)
+  operator=${choices[$(( sum % ${#choices[@]} ))]}
+
+  new=$(OPERATOR="$operator" TEXT="$text" perl -e "$fault_program" apply)
+  if [ "$new" = "$text" ]; then
+    echo "mutants_draw: $operator left $file:$line unchanged, skipped" >&2
+    continue
+  fi
+
+  unit=$(basename "$file" .sv)
+  test=-
+  for list in dv/unit/*/tb_"$unit".f; do
+    [ -f "$list" ] && test=tb_$unit
+  done
+
+  printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" \
+    "$text" "$new" "$test" drawn no >> "$table"
+  echo "m$(printf '%02d' "$next_id") $file:$line $operator"
+  next_id=$(( next_id + 1 ))
+done < "$work/drawn"

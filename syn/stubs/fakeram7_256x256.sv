@@ -1,0 +1,13 @@
+// ============================================================================
+// fakeram7_256x256.sv : port declaration of the 256x256 one-port macro
+// ============================================================================
+
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+endmodule

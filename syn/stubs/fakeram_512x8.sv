@@ -1,0 +1,13 @@
+// ============================================================================
+// fakeram_512x8.sv : port declaration of the 512x8 one-port macro
+// ============================================================================
+
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+endmodule
