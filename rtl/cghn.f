@@ -20,7 +20,16 @@ rtl/cghn_snp_port.sv
 rtl/cghn_snp_synd.sv
 rtl/cghn_snoop.sv
 rtl/cghn_scrub.sv
+rtl/cghn_mem_match.sv
+rtl/cghn_mem_wtab.sv
+rtl/cghn_mem_ar.sv
+rtl/cghn_mem_r.sv
+rtl/cghn_mem_w.sv
+rtl/cghn_mem_b.sv
+rtl/cghn_mem_flush.sv
+rtl/cghn_mem_synd.sv
 rtl/cghn_mem.sv
+rtl/cghn_dbuf_bank.sv
 rtl/cghn_dbuf.sv
 rtl/cghn_rsp_age.sv
 rtl/cghn_rsp_rspq.sv

@@ -70,4 +70,180 @@ module cghn_mem
     output logic                           mem_reg_bresp_error_event
 );
 
+  logic  [WR_TABLE_DEPTH-1:0] table_valid;
+  line_t                      table_line        [WR_TABLE_DEPTH];
+  trk_t                       table_trk         [WR_TABLE_DEPTH];
+  logic  [WR_TABLE_DEPTH-1:0] table_free;
+  logic  [WR_TABLE_DEPTH-1:0] table_aw_eligible;
+  logic  [WR_TABLE_DEPTH-1:0] chk_match;
+  logic                       aw_take_valid;
+  logic  [       WR_ID_W-1:0] aw_take_id;
+  logic                       b_free_valid;
+  logic  [       WR_ID_W-1:0] b_free_id;
+  logic                       b_free_error;
+  logic                       r_synd_valid;
+  synd_t                      r_synd;
+  logic                       r_synd_take;
+  logic                       b_synd_valid;
+  synd_t                      b_synd;
+  logic                       b_synd_take;
+
+  // ==========================================================================
+  // Outstanding-write table
+  // ==========================================================================
+
+  cghn_mem_wtab u_wtab (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trk_mem_wr_valid (trk_mem_wr_valid),
+      .trk_mem_wr       (trk_mem_wr),
+      .mem_trk_wr_ready (mem_trk_wr_ready),
+      .aw_take_valid    (aw_take_valid),
+      .aw_take_id       (aw_take_id),
+      .b_free_valid     (b_free_valid),
+      .b_free_id        (b_free_id),
+      .table_valid      (table_valid),
+      .table_line       (table_line),
+      .table_trk        (table_trk),
+      .table_free       (table_free),
+      .table_aw_eligible(table_aw_eligible)
+  );
+
+  // Read-stage compare for the snoop filter
+  cghn_mem_match u_chk_match (
+      .match_line (sf_mem_chk_line),
+      .table_valid(table_valid),
+      .table_line (table_line),
+      .match_hit  (chk_match)
+  );
+
+  assign mem_sf_wr_hit = chk_match != '0;
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  cghn_mem_ar u_ar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soc_hn_instance (soc_hn_instance),
+      .sf_mem_rd_valid (sf_mem_rd_valid),
+      .sf_mem_rd       (sf_mem_rd),
+      .trk_mem_rd_valid(trk_mem_rd_valid),
+      .trk_mem_rd      (trk_mem_rd),
+      .mem_trk_rd_ready(mem_trk_rd_ready),
+      .table_valid     (table_valid),
+      .table_line      (table_line),
+      .table_free      (table_free),
+      .hn_axi_arvalid  (hn_axi_arvalid),
+      .axi_hn_arready  (axi_hn_arready),
+      .hn_axi_arid     (hn_axi_arid),
+      .hn_axi_araddr   (hn_axi_araddr),
+      .hn_axi_arlen    (hn_axi_arlen),
+      .hn_axi_arsize   (hn_axi_arsize),
+      .hn_axi_arburst  (hn_axi_arburst)
+  );
+
+  cghn_mem_r u_r (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .axi_hn_rvalid        (axi_hn_rvalid),
+      .hn_axi_rready        (hn_axi_rready),
+      .axi_hn_rid           (axi_hn_rid),
+      .axi_hn_rdata         (axi_hn_rdata),
+      .axi_hn_rresp         (axi_hn_rresp),
+      .axi_hn_rlast         (axi_hn_rlast),
+      .mem_dbuf_wr_valid    (mem_dbuf_wr_valid),
+      .mem_dbuf_wr          (mem_dbuf_wr),
+      .dbuf_mem_wr_ready    (dbuf_mem_wr_ready),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done      (mem_trk_rd_done),
+      .r_synd_valid         (r_synd_valid),
+      .r_synd               (r_synd),
+      .r_synd_take          (r_synd_take)
+  );
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  cghn_mem_w u_w (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .soc_hn_instance         (soc_hn_instance),
+      .table_aw_eligible       (table_aw_eligible),
+      .table_line              (table_line),
+      .table_trk               (table_trk),
+      .aw_take_valid           (aw_take_valid),
+      .aw_take_id              (aw_take_id),
+      .mem_dbuf_rd_valid       (mem_dbuf_rd_valid),
+      .mem_dbuf_rd             (mem_dbuf_rd),
+      .dbuf_mem_rd_ready       (dbuf_mem_rd_ready),
+      .dbuf_mem_rd_data_valid  (dbuf_mem_rd_data_valid),
+      .dbuf_mem_rd_data        (dbuf_mem_rd_data),
+      .mem_trk_wr_drained_valid(mem_trk_wr_drained_valid),
+      .mem_trk_wr_drained_idx  (mem_trk_wr_drained_idx),
+      .hn_axi_awvalid          (hn_axi_awvalid),
+      .axi_hn_awready          (axi_hn_awready),
+      .hn_axi_awid             (hn_axi_awid),
+      .hn_axi_awaddr           (hn_axi_awaddr),
+      .hn_axi_awlen            (hn_axi_awlen),
+      .hn_axi_awsize           (hn_axi_awsize),
+      .hn_axi_awburst          (hn_axi_awburst),
+      .hn_axi_wvalid           (hn_axi_wvalid),
+      .axi_hn_wready           (axi_hn_wready),
+      .hn_axi_wdata            (hn_axi_wdata),
+      .hn_axi_wstrb            (hn_axi_wstrb),
+      .hn_axi_wlast            (hn_axi_wlast)
+  );
+
+  cghn_mem_b u_b (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .axi_hn_bvalid            (axi_hn_bvalid),
+      .hn_axi_bready            (hn_axi_bready),
+      .axi_hn_bid               (axi_hn_bid),
+      .axi_hn_bresp             (axi_hn_bresp),
+      .table_line               (table_line),
+      .b_free_valid             (b_free_valid),
+      .b_free_id                (b_free_id),
+      .b_free_error             (b_free_error),
+      .b_synd_valid             (b_synd_valid),
+      .b_synd                   (b_synd),
+      .b_synd_take              (b_synd_take),
+      .mem_reg_bresp_error_event(mem_reg_bresp_error_event)
+  );
+
+  cghn_mem_flush u_flush (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .trk_mem_flush_valid     (trk_mem_flush_valid),
+      .trk_mem_flush           (trk_mem_flush),
+      .mem_trk_flush_ready     (mem_trk_flush_ready),
+      .table_valid             (table_valid),
+      .table_line              (table_line),
+      .table_free              (table_free),
+      .b_free_error            (b_free_error),
+      .mem_trk_flush_done_valid(mem_trk_flush_done_valid),
+      .mem_trk_flush_done      (mem_trk_flush_done)
+  );
+
+  // ==========================================================================
+  // Syndromes
+  // ==========================================================================
+
+  cghn_mem_synd u_synd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .r_synd_valid      (r_synd_valid),
+      .r_synd            (r_synd),
+      .r_synd_take       (r_synd_take),
+      .b_synd_valid      (b_synd_valid),
+      .b_synd            (b_synd),
+      .b_synd_take       (b_synd_take),
+      .mem_fen_synd_valid(mem_fen_synd_valid),
+      .mem_fen_synd      (mem_fen_synd),
+      .fen_mem_synd_ready(fen_mem_synd_ready)
+  );
+
 endmodule

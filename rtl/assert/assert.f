@@ -12,3 +12,6 @@ rtl/assert/cghn_edge_bind.sv
 rtl/assert/cghn_snoop_chk.sv
 rtl/assert/cghn_scrub_chk.sv
 rtl/assert/cghn_snoop_bind.sv
+rtl/assert/cghn_mem_chk.sv
+rtl/assert/cghn_dbuf_chk.sv
+rtl/assert/cghn_mem_bind.sv
