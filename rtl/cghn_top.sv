@@ -213,6 +213,10 @@ module cghn_top
   coh_state_e                      fen_reg_coh_state          [N_CLUSTERS];
   logic                            fen_reg_walk_busy;
 
+  // The scrub spawn goes to the scrubber and locks the set in the tracker
+  assign sf_trk_scrub_valid = sf_scr_scrub_valid;
+  assign sf_trk_scrub       = sf_scr_scrub;
+
   // ==========================================================================
   // Units
   // ==========================================================================
