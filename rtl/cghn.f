@@ -13,6 +13,10 @@ rtl/cghn_ing_wdat.sv
 rtl/cghn_ing_err.sv
 rtl/cghn_ing_synd.sv
 rtl/cghn_ingress.sv
+rtl/cghn_trk_pkg.sv
+rtl/cghn_trk_stage.sv
+rtl/cghn_trk_entry.sv
+rtl/cghn_trk_admit.sv
 rtl/cghn_tracker.sv
 rtl/cghn_sf.sv
 rtl/cghn_snp_entry.sv

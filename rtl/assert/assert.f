@@ -15,3 +15,5 @@ rtl/assert/cghn_snoop_bind.sv
 rtl/assert/cghn_mem_chk.sv
 rtl/assert/cghn_dbuf_chk.sv
 rtl/assert/cghn_mem_bind.sv
+rtl/assert/cghn_tracker_chk.sv
+rtl/assert/cghn_tracker_bind.sv

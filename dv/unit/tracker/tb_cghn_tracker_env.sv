@@ -1,0 +1,1411 @@
+// ============================================================================
+// tb_cghn_tracker_env.sv : tracker neighbours, scoreboard and test cases
+// ============================================================================
+
+module tb_cghn_tracker_env
+  import cghn_pkg::*;
+  import cghn_trk_pkg::*;
+(
+    input  logic                        clk,
+    output logic                        rst_n,
+    output cl_vec_t                     ing_trk_req_valid,
+    output ing_req_t                    ing_trk_req              [N_CLUSTERS],
+    input  cl_vec_t                     trk_ing_req_ready,
+    output cl_vec_t                     ing_trk_ack_valid,
+    output trk_t                        ing_trk_ack_idx          [N_CLUSTERS],
+    output cl_vec_t                     ing_trk_wdat_valid,
+    output wdat_msg_t                   ing_trk_wdat             [N_CLUSTERS],
+    input  trk_vec_t                    trk_ing_wdat_expect_valid,
+    output logic            [BANKS-1:0] sf_trk_bank_ready,
+    input  logic                        trk_sf_op_valid,
+    input  sf_op_t                      trk_sf_op,
+    input  logic                        trk_sf_int_valid,
+    input  trk_t                        trk_sf_int_idx,
+    input  cl_vec_t                     trk_sf_int_quota_ok,
+    output logic                        sf_trk_dec_valid,
+    output sf_decision_t                sf_trk_dec,
+    output logic                        sf_trk_backinv_valid,
+    output sf_backinv_t                 sf_trk_backinv,
+    output logic                        sf_trk_scrub_valid,
+    output sf_scrub_t                   sf_trk_scrub,
+    input  logic                        trk_snp_req_valid,
+    input  snp_req_t                    trk_snp_req,
+    output logic                        snp_trk_req_ready,
+    output logic                        snp_trk_result_valid,
+    output snp_result_t                 snp_trk_result,
+    input  logic                        trk_mem_rd_valid,
+    input  mem_req_t                    trk_mem_rd,
+    output logic                        mem_trk_rd_ready,
+    input  logic                        trk_mem_wr_valid,
+    input  mem_req_t                    trk_mem_wr,
+    output logic                        mem_trk_wr_ready,
+    input  logic                        trk_mem_flush_valid,
+    input  mem_req_t                    trk_mem_flush,
+    output logic                        mem_trk_flush_ready,
+    output logic                        mem_trk_rd_done_valid,
+    output mem_rd_done_t                mem_trk_rd_done,
+    output logic                        mem_trk_wr_drained_valid,
+    output trk_t                        mem_trk_wr_drained_idx,
+    output logic                        mem_trk_flush_done_valid,
+    output mem_flush_done_t             mem_trk_flush_done,
+    input  logic                        trk_rsp_req_valid,
+    input  rsp_req_t                    trk_rsp_req,
+    output cl_vec_t                     rsp_trk_req_ready,
+    output trk_vec_t                    rsp_trk_sent,
+    output cl_vec_t                     fen_all_active,
+    output cl_vec_t                     fen_all_fenced,
+    output logic                        fen_all_tick,
+    output logic                        fen_trk_walk_valid,
+    output fence_walk_t                 fen_trk_walk,
+    input  logic                        trk_fen_walk_ready,
+    input  cl_vec_t                     trk_fen_busy,
+    input  cl_vec_t                     trk_fen_timeout,
+    output logic                        scr_trk_probe_valid,
+    output set_t                        scr_trk_probe_set,
+    input  logic                        trk_scr_probe_ready,
+    output logic                        scr_trk_clear_valid,
+    output scrub_update_t               scr_trk_clear,
+    input  logic                        trk_scr_clear_ready,
+    output logic                        scr_trk_done_valid,
+    output trk_t                        scr_trk_done_idx,
+    input  logic                        trk_fen_synd_valid,
+    input  synd_t                       trk_fen_synd,
+    output logic                        fen_trk_synd_ready
+);
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  typedef enum int {
+    SNOOP_DIRTY = 0,
+    SNOOP_CLEAN = 1,
+    SNOOP_MISS  = 2,
+    SNOOP_HOLD  = 3
+  } snoop_mode_e;
+
+  typedef enum int {
+    EV_RD_DONE,
+    EV_SNP_RESULT,
+    EV_WDAT,
+    EV_ACK,
+    EV_SENT,
+    EV_DRAINED,
+    EV_FLUSH_DONE
+  } event_kind_e;
+
+  typedef struct {
+    int          due;
+    event_kind_e kind;
+    int          idx;
+    int          cluster;
+    int          aux;
+  } event_t;
+
+  typedef struct {
+    cl_t   cluster;
+    txid_t txn_id;
+  } order_t;
+
+  int unsigned  seed;
+  int           cycle;
+  int           errors;
+  event_t       events                [         $];
+  ing_req_t     req_queue             [N_CLUSTERS] [$];
+  int           txn_next              [N_CLUSTERS];
+
+  // Snoop filter model, one entry per line
+  sf_state_e    model_state           [    line_t];
+  cl_vec_t      model_presence        [    line_t];
+  cl_t          model_owner           [    line_t];
+
+  // Knobs per line
+  snoop_mode_e  snoop_mode            [    line_t];
+  logic         rresp_error           [    line_t];
+  wdat_state_e  wb_state              [    line_t];
+  dec_result_e  force_result          [    line_t] [$];
+  err_e         force_err             [    line_t];
+  sf_backinv_t  backinv_on            [    line_t];
+
+  // Per entry records
+  sf_decision_t entry_dec             [ TRK_DEPTH];
+  line_t        entry_line            [ TRK_DEPTH];
+  cl_t          entry_cluster         [ TRK_DEPTH];
+  req_op_e      entry_op              [ TRK_DEPTH];
+  logic         expect_valid          [ TRK_DEPTH];
+  resp_kind_e   expect_kind           [ TRK_DEPTH];
+  grant_e       expect_grant          [ TRK_DEPTH];
+  err_e         expect_err            [ TRK_DEPTH];
+  snoop_mode_e  entry_snoop           [ TRK_DEPTH];
+  int           held_snoops           [         $];
+
+  // Order of admission per line
+  order_t       line_order            [    line_t] [$];
+
+  // Logs
+  int           lookup_count          [    line_t];
+  int           lookup_cycle          [    line_t];
+  int           admit_log             [         $];
+  int           write_count;
+  int           flush_count;
+  sf_op_t       update_log            [         $];
+  synd_t        synd_log              [         $];
+  int           response_count;
+  int           last_retire_cycle;
+  int           internal_retire_cycle;
+
+  // Pipeline of the snoop filter model
+  logic         op_pending;
+  sf_op_t       op_pending_data;
+  logic         spawn_last;
+  logic         probe_taken;
+  logic         ack_silent            [N_CLUSTERS];
+  cl_vec_t      timeout_seen;
+  logic         grant_seen            [N_CLUSTERS];
+  int           rsp_ready_percent;
+  int           snp_ready_percent;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic line_t make_line(int tag, int set);
+    return line_t'({tag_t'(tag), set_t'(set)});
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom(seed) % (high - low + 1));
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $error("tb_cghn_tracker: cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic sf_state_e state_of(line_t line);
+    return model_state.exists(line) ? model_state[line] : SF_INV;
+  endfunction
+
+  function automatic cl_vec_t presence_of(line_t line);
+    return model_presence.exists(line) ? model_presence[line] : '0;
+  endfunction
+
+  function automatic cl_t owner_of(line_t line);
+    return model_owner.exists(line) ? model_owner[line] : '0;
+  endfunction
+
+  function automatic snoop_mode_e snoop_of(line_t line);
+    return snoop_mode.exists(line) ? snoop_mode[line] : SNOOP_DIRTY;
+  endfunction
+
+  task automatic set_model(line_t line, sf_state_e state, cl_vec_t presence, cl_t owner);
+    model_state[line]    = state;
+    model_presence[line] = presence;
+    model_owner[line]    = owner;
+  endtask
+
+  // ==========================================================================
+  // Protocol table of the model
+  // ==========================================================================
+
+  // Fills the decision of a lookup and the response the requester must get.
+  task automatic decide(input sf_op_t op, output sf_decision_t dec);
+    line_t       line;
+    sf_state_e   state;
+    cl_vec_t     presence;
+    cl_t         owner;
+    cl_vec_t     r_bit;
+    cl_vec_t     others;
+    snoop_mode_e mode;
+    int          idx;
+
+    line               = op.line;
+    idx                = int'(op.trk_idx);
+    state              = state_of(line);
+    presence           = presence_of(line);
+    owner              = owner_of(line);
+    r_bit              = cl_onehot(op.cluster);
+    others             = presence & ~r_bit & ~fen_all_fenced;
+    mode               = snoop_of(line);
+
+    dec                = '0;
+    dec.trk_idx        = op.trk_idx;
+    dec.kind           = OP_LOOKUP;
+    dec.result         = DEC_GO;
+    dec.set            = line_set(line);
+    dec.way            = way_t'(line[SET_W+:WAY_W]);
+    dec.tag            = line_tag(line);
+    dec.old_state      = state;
+    dec.owner          = owner;
+    dec.owner_present  = presence[owner];
+    dec.holders        = presence;
+    dec.resp           = RESP_DATA;
+    dec.grant          = GRANT_UC;
+    dec.grant_if_dirty = GRANT_UD;
+
+    entry_line[idx]    = line;
+    entry_cluster[idx] = op.cluster;
+    entry_op[idx]      = op.req_op;
+    entry_snoop[idx]   = mode;
+    expect_valid[idx]  = 1'b1;
+    expect_err[idx]    = ERR_NONE;
+
+    if (force_result.exists(line) && (force_result[line].size() != 0)) begin
+      dec.result = force_result[line].pop_front();
+      if (dec.result == DEC_ERROR) begin
+        dec.err          = force_err.exists(line) ? force_err[line] : ERR_ILLEGAL;
+        expect_kind[idx] = RESP_COMP;
+        expect_err[idx]  = dec.err;
+      end
+      entry_dec[idx] = dec;
+      return;
+    end
+
+    // UQ(R) reads as INV for a read from R
+    if ((state == SF_UQ) && (owner == op.cluster)
+        && (op.req_op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) begin
+      state = SF_INV;
+    end
+
+    case (op.req_op)
+      REQ_READ_SHARED: begin
+        if (state == SF_INV) begin
+          dec.mem_read = 1'b1;
+          set_model(line, SF_UQ, r_bit, op.cluster);
+        end else if (state == SF_SC) begin
+          dec.mem_read = 1'b1;
+          dec.grant    = GRANT_SC;
+          set_model(line, SF_SC, presence | r_bit, owner);
+        end else begin
+          dec.snp_op           = SNP_SHARED;
+          dec.snp_targets      = cl_onehot(owner) & ~fen_all_fenced;
+          dec.data_expected    = 1'b1;
+          dec.data_source      = owner;
+          dec.mem_read_on_miss = 1'b1;
+          dec.grant            = GRANT_SC;
+          dec.grant_if_dirty   = GRANT_SC;
+          set_model(line, SF_OW, presence | r_bit, owner);
+        end
+      end
+      REQ_READ_UNIQUE, REQ_UPGRADE: begin
+        if (state == SF_INV) begin
+          dec.mem_read = 1'b1;
+        end else if (state == SF_SC) begin
+          dec.mem_read    = 1'b1;
+          dec.snp_op      = SNP_INVALID;
+          dec.snp_targets = others;
+        end else begin
+          dec.snp_op           = SNP_UNIQUE;
+          dec.snp_targets      = others;
+          dec.data_expected    = 1'b1;
+          dec.data_source      = owner;
+          dec.mem_read_on_miss = 1'b1;
+        end
+        set_model(line, SF_UQ, r_bit, op.cluster);
+      end
+      REQ_WRITE_BACK: begin
+        dec.resp = RESP_GRANT;
+        dec.grant = GRANT_I;
+        dec.data_expected = 1'b1;
+        dec.data_source = op.cluster;
+        dec.wb_write      = (state inside {SF_UQ, SF_OW}) && (owner == op.cluster)
+            && presence[op.cluster];
+        if (dec.wb_write && (state == SF_OW)) begin
+          set_model(line, SF_SC, presence & ~r_bit, owner);
+        end else if (dec.wb_write) begin
+          set_model(line, SF_INV, '0, owner);
+        end
+      end
+      REQ_EVICT: begin
+        dec.resp  = RESP_COMP;
+        dec.grant = GRANT_I;
+        if (state == SF_SC) begin
+          set_model(line, ((presence & ~r_bit) == '0) ? SF_INV : SF_SC, presence & ~r_bit, owner);
+        end
+      end
+      default: begin
+        dec.resp = RESP_COMP;
+        dec.grant = GRANT_I;
+        dec.grant_if_dirty = GRANT_I;
+        if (state != SF_INV) begin
+          dec.snp_targets = presence & ~fen_all_fenced;
+          if (op.req_op == REQ_CLEAN_SHARED) begin
+            dec.snp_op = SNP_CLEAN_SHARED;
+            dec.snp_targets = (state == SF_SC) ? '0 : cl_onehot(owner) & ~fen_all_fenced;
+          end else if ((op.req_op == REQ_CLEAN_INVALID) && (state != SF_SC)) begin
+            dec.snp_op = SNP_CLEAN_INVALID;
+          end else begin
+            dec.snp_op = SNP_INVALID;
+          end
+          if ((state inside {SF_UQ, SF_OW}) && (op.req_op != REQ_MAKE_INVALID)) begin
+            dec.data_expected = 1'b1;
+            dec.data_source   = owner;
+          end
+        end
+        if (op.req_op == REQ_CLEAN_SHARED) begin
+          if (state != SF_INV) begin
+            set_model(line, SF_SC, presence, owner);
+          end
+        end else begin
+          set_model(line, SF_INV, '0, owner);
+        end
+      end
+    endcase
+
+    // Expected response
+    expect_kind[idx]  = dec.resp;
+    expect_grant[idx] = dec.grant;
+    if (dec.data_expected && (dec.snp_targets != '0) && (mode == SNOOP_DIRTY)) begin
+      expect_grant[idx] = dec.grant_if_dirty;
+    end
+    if (dec.data_expected && (dec.snp_targets != '0) && (mode == SNOOP_MISS)
+        && (op.req_op == REQ_READ_SHARED)) begin
+      expect_grant[idx] = GRANT_UC;
+    end
+    if ((dec.mem_read || dec.mem_read_on_miss) && rresp_error.exists(
+            line
+        ) && rresp_error[line]) begin
+      expect_err[idx] = ERR_MEMORY;
+    end
+    entry_dec[idx] = dec;
+  endtask
+
+  // ==========================================================================
+  // Hazard monitor
+  // ==========================================================================
+
+  // A lookup may issue only while no other transaction holds its line and
+  // no scrub holds its set.
+  task automatic check_lookup(sf_op_t op);
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      if ((trk_t'(i) != op.trk_idx) && (tb_cghn_tracker.dut.entry_phase[i] != PH_FREE)) begin
+        if ((tb_cghn_tracker.dut.entry_kind[i] == KIND_REQ)
+            && (tb_cghn_tracker.dut.entry_phase[i] == PH_RUN)
+            && (tb_cghn_tracker.dut.entry_line[i] == op.line)) begin
+          fail($sformatf("lookup of line %h while entry %0d holds it", op.line, i));
+        end
+        if ((tb_cghn_tracker.dut.entry_kind[i] == KIND_BACKINV)
+            && (tb_cghn_tracker.dut.entry_line[i] == op.line)) begin
+          fail($sformatf("lookup of line %h while back-invalidation %0d locks it", op.line, i));
+        end
+        if ((tb_cghn_tracker.dut.entry_kind[i] == KIND_SCRUB) && (line_set(
+                tb_cghn_tracker.dut.entry_line[i]
+            ) == line_set(
+                op.line
+            ))) begin
+          fail($sformatf("lookup of line %h while scrub %0d locks its set", op.line, i));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Neighbour models
+  // ==========================================================================
+
+  function automatic logic channel_busy(event_kind_e kind, int cluster, ref logic used[int]);
+    int key;
+    key = int'(kind) * 64 + cluster;
+    if (used.exists(key)) begin
+      return 1'b1;
+    end
+    used[key] = 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic schedule(event_kind_e kind, int delay, int idx, int cluster, int aux);
+    event_t item;
+    item.due     = cycle + delay;
+    item.kind    = kind;
+    item.idx     = idx;
+    item.cluster = cluster;
+    item.aux     = aux;
+    events.push_back(item);
+  endtask
+
+  task automatic send_result(int idx);
+    snp_result_t  result;
+    sf_decision_t dec;
+    dec = entry_dec[idx];
+    result = '0;
+    result.trk_idx = trk_t'(idx);
+    result.way = dec.way;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (dec.snp_targets[c]) begin
+        if (fen_all_fenced[c]) begin
+          result.timed_out[c] = 1'b1;
+        end else if (dec.data_expected && (dec.data_source == cl_t'(c))) begin
+          if (entry_snoop[idx] == SNOOP_MISS) begin
+            result.invalid[c] = 1'b1;
+          end else begin
+            result.data = 1'b1;
+            result.data_source = cl_t'(c);
+            if (dec.snp_op inside {SNP_SHARED, SNP_CLEAN_SHARED}) begin
+              result.kept[c] = 1'b1;
+            end else begin
+              result.invalid[c] = 1'b1;
+            end
+          end
+        end else if (dec.snp_op inside {SNP_SHARED, SNP_CLEAN_SHARED}) begin
+          result.kept[c] = 1'b1;
+        end else begin
+          result.invalid[c] = 1'b1;
+        end
+      end
+    end
+    snp_trk_result_valid <= 1'b1;
+    snp_trk_result       <= result;
+    if (result.data) begin
+      schedule(EV_WDAT, 2, idx, int'(dec.data_source),
+               (entry_snoop[idx] == SNOOP_CLEAN) ? int'(WDAT_CLEAN) : int'(WDAT_DIRTY));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    logic         used    [int];
+    event_t       keep    [$];
+    sf_decision_t dec;
+    trk_vec_t     sent;
+    logic         spawned;
+
+    cycle = cycle + 1;
+    used.delete();
+    keep.delete();
+
+    // One-cycle outputs
+    sf_trk_dec_valid         <= 1'b0;
+    sf_trk_backinv_valid     <= 1'b0;
+    sf_trk_scrub_valid       <= 1'b0;
+    snp_trk_result_valid     <= 1'b0;
+    mem_trk_rd_done_valid    <= 1'b0;
+    mem_trk_wr_drained_valid <= 1'b0;
+    mem_trk_flush_done_valid <= 1'b0;
+    ing_trk_ack_valid        <= '0;
+    ing_trk_wdat_valid       <= '0;
+    sent = '0;
+    spawned = 1'b0;
+
+    if (rst_n) begin
+      // Admission
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (ing_trk_req_valid[c] && trk_ing_req_ready[c]) begin
+          order_t item;
+          item.cluster = cl_t'(c);
+          item.txn_id  = req_queue[c][0].txn_id;
+          line_order[req_queue[c][0].line].push_back(item);
+          admit_log.push_back(c);
+          void'(req_queue[c].pop_front());
+        end
+      end
+
+      // Retirements seen in the tracker
+      if (tb_cghn_tracker.dut.retire_valid) begin
+        last_retire_cycle = cycle;
+        if (tb_cghn_tracker.dut.retire_internal) begin
+          internal_retire_cycle = cycle;
+        end
+      end
+
+      // Decide stage of the previous op
+      if (op_pending) begin
+        case (op_pending_data.kind)
+          OP_LOOKUP: begin
+            if (backinv_on.exists(
+                    op_pending_data.line
+                ) && (backinv_on[op_pending_data.line].state inside {SF_UQ, SF_OW})) begin
+              force_result[op_pending_data.line].push_front(DEC_PARK);
+            end
+            decide(op_pending_data, dec);
+            sf_trk_dec_valid <= 1'b1;
+            sf_trk_dec       <= dec;
+            if (dec.result == DEC_GO && dec.mem_read) begin
+              schedule(EV_RD_DONE, rand_range(4, 12), int'(dec.trk_idx), 0, (rresp_error.exists(
+                       op_pending_data.line) && rresp_error[op_pending_data.line]) ? 1 : 0);
+            end
+            if ((dec.result inside {DEC_GO, DEC_PARK}) && backinv_on.exists(
+                    op_pending_data.line
+                )) begin
+              sf_backinv_t spawn;
+              spawn = backinv_on[op_pending_data.line];
+              backinv_on.delete(op_pending_data.line);
+              if (!trk_sf_int_valid || spawn_last) begin
+                fail("back-invalidation without a free internal entry");
+              end
+              spawn.trk_idx = trk_sf_int_idx;
+              spawned = 1'b1;
+              sf_trk_backinv_valid <= 1'b1;
+              sf_trk_backinv <= spawn;
+              entry_dec[trk_sf_int_idx] = '0;
+              entry_dec[trk_sf_int_idx].snp_op = SNP_CLEAN_INVALID;
+              entry_dec[trk_sf_int_idx].snp_targets = spawn.holders & ~fen_all_fenced;
+              entry_dec[trk_sf_int_idx].way = spawn.way;
+              entry_dec[trk_sf_int_idx].data_expected = spawn.state inside {SF_UQ, SF_OW};
+              entry_dec[trk_sf_int_idx].data_source = spawn.owner;
+              entry_snoop[trk_sf_int_idx] = snoop_of(spawn.line);
+              entry_line[trk_sf_int_idx] = spawn.line;
+              expect_valid[trk_sf_int_idx] = 1'b0;
+              set_model(spawn.line, SF_INV, '0, '0);
+            end
+          end
+          OP_UPDATE: begin
+            dec = '0;
+            dec.trk_idx = op_pending_data.trk_idx;
+            dec.kind = OP_UPDATE;
+            dec.result = DEC_DONE;
+            sf_trk_dec_valid <= 1'b1;
+            sf_trk_dec <= dec;
+          end
+          OP_SCRUB_PROBE: begin
+            sf_scrub_t scrub;
+            scrub = '0;
+            scrub.trk_idx = trk_sf_int_idx;
+            scrub.set = line_set(op_pending_data.line);
+            scrub.query = '1;
+            scrub.holders[0] = cl_vec_t'(1);
+            sf_trk_scrub_valid <= trk_sf_int_valid;
+            sf_trk_scrub <= scrub;
+          end
+          default: begin
+          end
+        endcase
+      end
+      spawn_last = spawned;
+
+      // Issue stage
+      op_pending = trk_sf_op_valid;
+      op_pending_data = trk_sf_op;
+      if (trk_sf_op_valid) begin
+        if (!sf_trk_bank_ready[set_bank(line_set(trk_sf_op.line))]) begin
+          fail("op into a bank that is not ready");
+        end
+        if (trk_sf_op.kind == OP_LOOKUP) begin
+          check_lookup(trk_sf_op);
+          lookup_count[trk_sf_op.line] = (lookup_count.exists(trk_sf_op.line) ?
+                                          lookup_count[trk_sf_op.line] : 0) + 1;
+          lookup_cycle[trk_sf_op.line] = cycle;
+        end
+        if (trk_sf_op.kind == OP_UPDATE) begin
+          update_log.push_back(trk_sf_op);
+          if (trk_sf_op.line != entry_line[trk_sf_op.trk_idx]) begin
+            fail("update op with a line that is not its entry's");
+          end
+        end
+      end
+
+      // Snoop engine
+      if (trk_snp_req_valid && snp_trk_req_ready) begin
+        if (trk_snp_req.targets != entry_dec[trk_snp_req.trk_idx].snp_targets) begin
+          fail("snoop targets differ from the decision");
+        end
+        if (entry_dec[trk_snp_req.trk_idx].data_expected
+            && !trk_ing_wdat_expect_valid[trk_snp_req.trk_idx]) begin
+          fail("snoop sent before write data is expected");
+        end
+        if (entry_snoop[trk_snp_req.trk_idx] == SNOOP_HOLD) begin
+          held_snoops.push_back(int'(trk_snp_req.trk_idx));
+        end else begin
+          schedule(EV_SNP_RESULT, rand_range(2, 8), int'(trk_snp_req.trk_idx), 0, 0);
+        end
+      end
+
+      // Memory port
+      if (trk_mem_rd_valid && mem_trk_rd_ready) begin
+        schedule(EV_RD_DONE, rand_range(4, 12), int'(trk_mem_rd.trk_idx), 0, (rresp_error.exists(
+                 trk_mem_rd.line) && rresp_error[trk_mem_rd.line]) ? 1 : 0);
+      end
+      if (trk_mem_wr_valid && mem_trk_wr_ready) begin
+        write_count++;
+        schedule(EV_DRAINED, rand_range(2, 5), int'(trk_mem_wr.trk_idx), 0, 0);
+      end
+      if (trk_mem_flush_valid && mem_trk_flush_ready) begin
+        flush_count++;
+        schedule(EV_FLUSH_DONE, rand_range(2, 6), int'(trk_mem_flush.trk_idx), 0, 0);
+      end
+
+      // Response return and the requesting cluster
+      if (trk_rsp_req_valid) begin
+        int idx;
+        order_t head;
+        idx = int'(trk_rsp_req.trk_idx);
+        response_count++;
+        if (!rsp_trk_req_ready[trk_rsp_req.cluster]) begin
+          fail("response to a cluster that is not ready");
+        end
+        if (fen_all_fenced[trk_rsp_req.cluster]) begin
+          fail("response to a fenced cluster");
+        end
+        if (!expect_valid[idx]) begin
+          fail($sformatf("unexpected response from entry %0d", idx));
+        end else begin
+          if (trk_rsp_req.error != (expect_err[idx] != ERR_NONE)
+              || (trk_rsp_req.error && (trk_rsp_req.err != expect_err[idx]))) begin
+            fail($sformatf(
+                 "entry %0d error %0d, expected %0d", idx, trk_rsp_req.err, expect_err[idx]));
+          end else if (!trk_rsp_req.error && ((trk_rsp_req.kind != expect_kind[idx])
+                       || (trk_rsp_req.grant != expect_grant[idx]))) begin
+            fail($sformatf(
+                 "entry %0d response %0d grant %0d, expected %0d grant %0d",
+                 idx,
+                 trk_rsp_req.kind,
+                 trk_rsp_req.grant,
+                 expect_kind[idx],
+                 expect_grant[idx]
+                 ));
+          end
+          if (!trk_rsp_req.final_resp) begin
+            fail("response not final");
+          end
+        end
+        expect_valid[idx] = 1'b0;
+        if (!line_order.exists(entry_line[idx]) || (line_order[entry_line[idx]].size() == 0)) begin
+          fail("response for a line with no admitted request");
+        end else begin
+          head = line_order[entry_line[idx]].pop_front();
+          if ((head.cluster != trk_rsp_req.cluster) || (head.txn_id != trk_rsp_req.txn_id)) begin
+            fail($sformatf("line %h answered out of arrival order", entry_line[idx]));
+          end
+        end
+        schedule(EV_SENT, rand_range(1, 3), idx, 0, 0);
+        if (!trk_rsp_req.error && (entry_op[idx] inside {REQ_READ_SHARED, REQ_READ_UNIQUE,
+                                                         REQ_UPGRADE})) begin
+          if (!ack_silent[trk_rsp_req.cluster]) begin
+            schedule(EV_ACK, rand_range(4, 8), idx, int'(trk_rsp_req.cluster), 0);
+          end
+        end
+        if (!trk_rsp_req.error && (trk_rsp_req.kind == RESP_GRANT)) begin
+          schedule(EV_WDAT, rand_range(4, 8), idx, int'(trk_rsp_req.cluster), wb_state.exists(
+                   entry_line[idx]) ? int'(wb_state[entry_line[idx]]) : int'(WDAT_DIRTY));
+        end
+      end
+
+      timeout_seen = timeout_seen | trk_fen_timeout;
+      if (scr_trk_probe_valid && trk_scr_probe_ready) begin
+        probe_taken = 1'b1;
+      end
+      if (trk_rsp_req_valid && (trk_rsp_req.kind == RESP_GRANT)) begin
+        grant_seen[trk_rsp_req.cluster] = 1'b1;
+      end
+
+      // Syndromes
+      if (trk_fen_synd_valid && fen_trk_synd_ready) begin
+        synd_log.push_back(trk_fen_synd);
+      end
+
+      // Due events, one per channel and cycle
+      keep = events;
+      events.delete();
+      foreach (keep[e]) begin
+        event_t item;
+        item = keep[e];
+        if (item.due > cycle) begin
+          events.push_back(item);
+        end else if (channel_busy(item.kind, item.cluster, used)) begin
+          events.push_back(item);
+        end else begin
+          case (item.kind)
+            EV_RD_DONE: begin
+              mem_trk_rd_done_valid <= 1'b1;
+              mem_trk_rd_done       <= '{trk_idx: trk_t'(item.idx), error: item.aux != 0};
+            end
+            EV_SNP_RESULT: begin
+              send_result(item.idx);
+            end
+            EV_WDAT: begin
+              if (!fen_all_fenced[item.cluster]) begin
+                ing_trk_wdat_valid[item.cluster] <= 1'b1;
+                ing_trk_wdat[item.cluster] <= '{
+                    trk_idx: trk_t'(item.idx),
+                    state: wdat_state_e'(item.aux)
+                };
+              end
+            end
+            EV_ACK: begin
+              if (!fen_all_fenced[item.cluster]) begin
+                ing_trk_ack_valid[item.cluster] <= 1'b1;
+                ing_trk_ack_idx[item.cluster]   <= trk_t'(item.idx);
+              end
+            end
+            EV_SENT: begin
+              sent[item.idx] = 1'b1;
+            end
+            EV_DRAINED: begin
+              mem_trk_wr_drained_valid <= 1'b1;
+              mem_trk_wr_drained_idx   <= trk_t'(item.idx);
+            end
+            default: begin
+              mem_trk_flush_done_valid <= 1'b1;
+              mem_trk_flush_done       <= '{trk_idx: trk_t'(item.idx), error: 1'b0};
+            end
+          endcase
+        end
+      end
+    end
+
+    rsp_trk_sent <= sent;
+
+    // Request FIFO heads
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      ing_trk_req_valid[c] <= req_queue[c].size() != 0;
+      if (req_queue[c].size() != 0) begin
+        ing_trk_req[c] <= req_queue[c][0];
+      end
+    end
+
+    // Ready knobs
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      rsp_trk_req_ready[c] <= rand_range(1, 100) <= rsp_ready_percent;
+    end
+    snp_trk_req_ready   <= rand_range(1, 100) <= snp_ready_percent;
+    mem_trk_rd_ready    <= rand_range(1, 100) <= 80;
+    mem_trk_wr_ready    <= rand_range(1, 100) <= 80;
+    mem_trk_flush_ready <= rand_range(1, 100) <= 80;
+  end
+
+  // ==========================================================================
+  // Test driver tasks
+  // ==========================================================================
+
+  task automatic send(int cluster, req_op_e op, line_t line);
+    ing_req_t item;
+    item.op           = op;
+    item.txn_id       = txid_t'(txn_next[cluster]);
+    item.line         = line;
+    txn_next[cluster] = (txn_next[cluster] + 1) % (1 << TXID_W);
+    req_queue[cluster].push_back(item);
+  endtask
+
+  function automatic logic tracker_idle();
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      if (tb_cghn_tracker.dut.entry_phase[i] != PH_FREE) begin
+        return 1'b0;
+      end
+    end
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (req_queue[c].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return (events.size() == 0) && !op_pending;
+  endfunction
+
+  task automatic wait_idle(string name);
+    int waited;
+    waited = 0;
+    repeat (4) @(negedge clk);
+    while (!tracker_idle() && (waited < 20000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!tracker_idle()) begin
+      for (int i = 0; i < TRK_DEPTH; i++) begin
+        if (tb_cghn_tracker.dut.entry_phase[i] != PH_FREE) begin
+          $display("entry %0d phase %s kind %s line %h", i,
+                   tb_cghn_tracker.dut.entry_phase[i].name(),
+                   tb_cghn_tracker.dut.entry_kind[i].name(), tb_cghn_tracker.dut.entry_line[i]);
+        end
+      end
+      $display("events %0d held %0d", events.size(), held_snoops.size());
+      fail($sformatf("%s: tracker did not drain", name));
+    end
+  endtask
+
+  task automatic release_held();
+    foreach (snoop_mode[line]) begin
+      if (snoop_mode[line] == SNOOP_HOLD) begin
+        snoop_mode[line] = SNOOP_DIRTY;
+      end
+    end
+    while (held_snoops.size() != 0) begin
+      int idx;
+      idx = held_snoops.pop_front();
+      entry_snoop[idx] = SNOOP_DIRTY;
+      schedule(EV_SNP_RESULT, 1, idx, 0, 0);
+    end
+  endtask
+
+  function automatic int count_updates(line_t line);
+    int n;
+    n = 0;
+    foreach (update_log[i]) begin
+      if (update_log[i].line == line) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic logic find_update(line_t line, output sf_update_t update);
+    update = '0;
+    foreach (update_log[i]) begin
+      if (update_log[i].line == line) begin
+        update = update_log[i].update;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int count_synd(synd_src_e src);
+    int n;
+    n = 0;
+    foreach (synd_log[i]) begin
+      if (synd_log[i].src == src) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // ==========================================================================
+  // Test cases
+  // ==========================================================================
+
+  task automatic case_basic();
+    int writes;
+    int responses;
+    // Misses from every cluster, then hits, evictions and write-backs
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      send(c, REQ_READ_SHARED, make_line(c + 1, 16 + c));
+      send(c, REQ_READ_UNIQUE, make_line(c + 1, 32 + c));
+    end
+    wait_idle("basic reads");
+    writes = write_count;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      send(c, REQ_WRITE_BACK, make_line(c + 1, 32 + c));
+      send(c, REQ_EVICT, make_line(c + 1, 48 + c));
+    end
+    wait_idle("basic write-backs");
+    if (write_count != writes + N_CLUSTERS) begin
+      fail($sformatf("write-backs wrote %0d lines, expected %0d", write_count - writes, N_CLUSTERS
+           ));
+    end
+
+    // Write-back data marked invalid is dropped, dirty data from a
+    // non-owner is logged and dropped
+    writes = write_count;
+    wb_state[make_line(1, 16)] = WDAT_INVALID;
+    send(0, REQ_WRITE_BACK, make_line(1, 16));
+    send(2, REQ_WRITE_BACK, make_line(2, 17));
+    wait_idle("write-back drops");
+    if (write_count != writes) begin
+      fail("a dropped write-back reached memory");
+    end
+    if (count_synd(SYN_ILLEGAL) != 1) begin
+      fail("dirty write data from a non-owner not logged");
+    end
+
+    // Decide errors
+    responses = response_count;
+    force_result[make_line(7, 70)].push_back(DEC_ERROR);
+    force_err[make_line(7, 70)] = ERR_SET_FULL;
+    send(3, REQ_READ_SHARED, make_line(7, 70));
+    wait_idle("decide error");
+    if (count_synd(SYN_SET_FULL) != 1) begin
+      fail("set-full error not logged");
+    end
+    if (response_count != responses + 1) begin
+      fail("decide error gave no response");
+    end
+  endtask
+
+  task automatic case_maintenance();
+    int writes;
+    int flushes;
+    line_t line;
+    line = make_line(9, 90);
+
+    // CleanInvalid of a dirty owned line writes it, then flushes
+    writes = write_count;
+    flushes = flush_count;
+    send(1, REQ_READ_UNIQUE, line);
+    wait_idle("maintenance setup");
+    send(2, REQ_CLEAN_INVALID, line);
+    wait_idle("clean invalid");
+    if ((write_count != writes + 1) || (flush_count != flushes + 1)) begin
+      fail("CleanInvalid did not write and flush");
+    end
+
+    // CleanShared and MakeInvalid of an invalid line only flush
+    send(3, REQ_CLEAN_SHARED, line);
+    send(4, REQ_MAKE_INVALID, line);
+    wait_idle("clean shared");
+    if (flush_count != flushes + 3) begin
+      fail("CleanShared or MakeInvalid did not flush");
+    end
+  endtask
+
+  task automatic case_updates();
+    line_t      line_clean;
+    line_t      line_miss;
+    line_t      line_error;
+    sf_update_t update;
+
+    // ReadShared on UQ(X) with clean data sets SC
+    line_clean = make_line(11, 100);
+    send(0, REQ_READ_SHARED, line_clean);
+    wait_idle("update setup clean");
+    snoop_mode[line_clean] = SNOOP_CLEAN;
+    send(1, REQ_READ_SHARED, line_clean);
+    wait_idle("update clean");
+    if (!find_update(line_clean, update) || !update.set_state || (update.state != SF_SC)) begin
+      fail("clean snoop data did not set SC");
+    end
+
+    // ReadShared on UQ(X) with a miss clears X and makes R the owner
+    line_miss = make_line(12, 101);
+    send(2, REQ_READ_SHARED, line_miss);
+    wait_idle("update setup miss");
+    snoop_mode[line_miss] = SNOOP_MISS;
+    send(3, REQ_READ_SHARED, line_miss);
+    wait_idle("update miss");
+    if (!find_update(
+            line_miss, update
+        ) || !update.set_owner || (update.owner != cl_t'(3)) || !update.clear[2] ||
+            (update.state != SF_UQ)) begin
+      fail("owner miss did not move the owner");
+    end
+
+    // A read error removes the requester
+    line_error = make_line(13, 102);
+    rresp_error[line_error] = 1'b1;
+    send(4, REQ_READ_UNIQUE, line_error);
+    wait_idle("read error");
+    if (!find_update(line_error, update) || !update.clear[4]) begin
+      fail("read error did not clear the requester");
+    end
+    rresp_error[line_error] = 1'b0;
+  endtask
+
+  task automatic case_chain();
+    line_t line;
+    int    lookups;
+    line = make_line(20, 200);
+
+    // Every cluster on one line, repeatedly: answered in arrival order, one
+    // lookup at a time
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        case ((c + round) % 4)
+          0: send(c, REQ_READ_SHARED, line);
+          1: send(c, REQ_READ_UNIQUE, line);
+          2: send(c, REQ_READ_SHARED, line);
+          default: send(c, REQ_CLEAN_SHARED, line);
+        endcase
+      end
+    end
+    wait_idle("wait chain");
+    lookups = lookup_count[line];
+    if (lookups != 3 * N_CLUSTERS) begin
+      fail($sformatf("wait chain made %0d lookups, expected %0d", lookups, 3 * N_CLUSTERS));
+    end
+  endtask
+
+  task automatic case_park();
+    line_t line_parked;
+    line_t line_other;
+    int    lookups;
+    int    retire_seen;
+
+    // A parked lookup waits for a retirement on its set and does not poll
+    line_parked = make_line(30, 300);
+    line_other  = make_line(31, 300);
+    set_model(line_other, SF_UQ, cl_vec_t'(1) << 5, cl_t'(5));
+    snoop_mode[line_other] = SNOOP_HOLD;
+    send(1, REQ_READ_SHARED, line_other);
+    repeat (30) @(negedge clk);
+    force_result[line_parked].push_back(DEC_PARK);
+    send(2, REQ_READ_SHARED, line_parked);
+    repeat (60) @(negedge clk);
+    lookups = lookup_count[line_parked];
+    if (lookups != 1) begin
+      fail($sformatf("parked lookup replayed %0d times without a wake-up", lookups - 1));
+    end
+    retire_seen = cycle;
+    release_held();
+    wait_idle("park on set");
+    if (lookup_count[line_parked] != 2) begin
+      fail("parked lookup did not replay once");
+    end
+    if (lookup_cycle[line_parked] < retire_seen) begin
+      fail("parked lookup replayed before a retirement on its set");
+    end
+  endtask
+
+  task automatic case_backinv();
+    line_t       line_new;
+    line_t       victim;
+    line_t       line_park;
+    sf_backinv_t spawn;
+    int          writes;
+    int          internal_before;
+
+    // Victim owned by cluster 5: snooped, written back, its way set INV,
+    // and a request for the victim waits until the back-invalidation retires
+    line_new = make_line(40, 400);
+    victim = make_line(41, 400);
+    spawn = '0;
+    spawn.line = victim;
+    spawn.set = line_set(victim);
+    spawn.way = way_t'(3);
+    spawn.holders = cl_vec_t'(1) << 5;
+    spawn.state = SF_UQ;
+    spawn.owner = cl_t'(5);
+    backinv_on[line_new] = spawn;
+    snoop_mode[victim] = SNOOP_HOLD;
+    writes = write_count;
+    send(0, REQ_READ_SHARED, line_new);
+    repeat (12) @(negedge clk);
+    send(1, REQ_READ_SHARED, victim);
+
+    // A lookup parked for lack of an internal entry wakes on the retirement
+    line_park = make_line(42, 401);
+    force_result[line_park].push_back(DEC_PARK);
+    send(2, REQ_READ_UNIQUE, line_park);
+    repeat (40) @(negedge clk);
+    if (lookup_count.exists(victim)) begin
+      fail("victim line looked up while its back-invalidation is live");
+    end
+    if (lookup_count[line_park] != 1) begin
+      fail("parked lookup replayed without a wake-up");
+    end
+    internal_before = internal_retire_cycle;
+    release_held();
+    wait_idle("back-invalidation");
+    if (internal_retire_cycle == internal_before) begin
+      fail("back-invalidation did not retire");
+    end
+    if (write_count != writes + 1) begin
+      fail("dirty victim data not written");
+    end
+    if (count_updates(victim) != 1) begin
+      fail("owned victim sent no update op");
+    end
+    if (lookup_count[line_new] != 2) begin
+      fail("requester parked behind an owned victim did not replay once");
+    end
+    if (lookup_count[line_park] != 2) begin
+      fail("lookup parked on the internal entry did not replay once");
+    end
+  endtask
+
+  task automatic case_retry();
+    line_t       line_new;
+    line_t       victim;
+    sf_backinv_t spawn;
+
+    // The victim's lookup is already in the pipe when the back-invalidation
+    // spawns: it gets DEC_RETRY and must wait behind the claiming entry.
+    line_new = make_line(50, 500);
+    victim = make_line(51, 500);
+    spawn = '0;
+    spawn.line = victim;
+    spawn.set = line_set(victim);
+    spawn.holders = cl_vec_t'(1) << 4;
+    spawn.state = SF_SC;
+    backinv_on[line_new] = spawn;
+    snoop_mode[victim] = SNOOP_HOLD;
+    force_result[victim].push_back(DEC_RETRY);
+    send(0, REQ_READ_SHARED, line_new);
+    @(negedge clk);
+    send(1, REQ_READ_SHARED, victim);
+    repeat (8) @(negedge clk);
+    send(2, REQ_READ_UNIQUE, victim);
+    repeat (40) @(negedge clk);
+    if (lookup_count[victim] != 1) begin
+      fail("retried lookup replayed before the claiming entry retired");
+    end
+    release_held();
+    wait_idle("retry");
+    if (lookup_count[victim] != 3) begin
+      fail($sformatf("retried line made %0d lookups, expected 3", lookup_count[victim]));
+    end
+  endtask
+
+  task automatic case_scrub();
+    line_t line;
+    int    scrub_idx;
+
+    // A scrub set lock holds back every lookup in the set until done
+    line = make_line(60, 600);
+    @(negedge clk);
+    scr_trk_probe_valid = 1'b1;
+    scr_trk_probe_set = line_set(line);
+    probe_taken = 1'b0;
+    do @(negedge clk); while (!probe_taken);
+    scr_trk_probe_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    scrub_idx = -1;
+    for (int i = REQ_DEPTH; i < TRK_DEPTH; i++) begin
+      if (tb_cghn_tracker.dut.entry_kind[i] == KIND_SCRUB) begin
+        scrub_idx = i;
+      end
+    end
+    if (scrub_idx < 0) begin
+      fail("scrub probe made no set lock");
+    end
+    send(3, REQ_READ_SHARED, line);
+    send(4, REQ_READ_SHARED, make_line(61, 600));
+    repeat (30) @(negedge clk);
+    if (lookup_count.exists(line)) begin
+      fail("lookup in a scrub-locked set");
+    end
+    scr_trk_done_valid = 1'b1;
+    scr_trk_done_idx   = trk_t'(scrub_idx);
+    @(negedge clk);
+    scr_trk_done_valid = 1'b0;
+    wait_idle("scrub lock");
+    if (!lookup_count.exists(line)) begin
+      fail("request parked on a scrub lock never ran");
+    end
+  endtask
+
+  task automatic case_fairness();
+    int first [N_CLUSTERS];
+    int start;
+
+    // Every cluster queues requests to distinct lines: the first round of
+    // admissions takes each cluster once
+    start = admit_log.size();
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      for (int n = 0; n < 4; n++) begin
+        send(c, REQ_READ_SHARED, make_line(70 + n, 700 + c * 8 + n));
+      end
+    end
+    wait_idle("fairness");
+    foreach (first[c]) first[c] = 0;
+    for (int n = 0; n < N_CLUSTERS; n++) begin
+      first[admit_log[start+n]]++;
+    end
+    foreach (first[c]) begin
+      if (first[c] != 1) begin
+        fail("admission is not round robin over clusters");
+      end
+    end
+  endtask
+
+  task automatic case_capacity();
+    int live;
+    int peak;
+
+    // More requests than request entries: admission stops at the request
+    // depth, internal entries stay free, and every request completes
+    rsp_ready_percent = 0;
+    for (int n = 0; n < REQ_DEPTH + 8; n++) begin
+      send(n % N_CLUSTERS, REQ_READ_SHARED, make_line(80 + n, 800 + n));
+    end
+    peak = 0;
+    repeat (300) begin
+      @(negedge clk);
+      live = 0;
+      for (int i = 0; i < TRK_DEPTH; i++) begin
+        if (tb_cghn_tracker.dut.entry_phase[i] != PH_FREE) begin
+          live++;
+        end
+      end
+      if (live > peak) begin
+        peak = live;
+      end
+      if (!trk_sf_int_valid) begin
+        fail("request traffic took an internal entry");
+      end
+    end
+    if (peak != REQ_DEPTH) begin
+      fail($sformatf("peak of %0d live entries, expected %0d", peak, REQ_DEPTH));
+    end
+    rsp_ready_percent = 70;
+    wait_idle("capacity");
+  endtask
+
+  task automatic case_quota();
+    line_t       line_new;
+    sf_backinv_t spawn;
+
+    // Back-invalidations waiting on one cluster use up its quota
+    for (int n = 0; n < INT_PER_CL; n++) begin
+      line_new = make_line(90 + n, 900 + n);
+      spawn = '0;
+      spawn.line = make_line(95 + n, 900 + n);
+      spawn.set = line_set(spawn.line);
+      spawn.holders = cl_vec_t'(1) << 2;
+      spawn.state = SF_SC;
+      backinv_on[line_new] = spawn;
+      snoop_mode[spawn.line] = SNOOP_HOLD;
+      send(n % N_CLUSTERS, REQ_READ_SHARED, line_new);
+      repeat (20) @(negedge clk);
+    end
+    if (trk_sf_int_quota_ok[2]) begin
+      fail("quota still open with every allowed entry waiting on the cluster");
+    end
+    if (!trk_sf_int_quota_ok[3]) begin
+      fail("quota closed for a cluster nothing waits on");
+    end
+    release_held();
+    wait_idle("quota");
+    if (trk_sf_int_quota_ok != '1) begin
+      fail("quota not restored");
+    end
+  endtask
+
+  task automatic case_fence();
+    line_t      line;
+    line_t      line_wb;
+    sf_update_t update;
+    int         responses;
+
+    // A fenced requester's read keeps its entry until memory answers, gets
+    // no response, and its presence bit is removed
+    line = make_line(100, 1000);
+    responses = response_count;
+    send(5, REQ_READ_UNIQUE, line);
+    repeat (4) @(negedge clk);
+    fen_all_fenced[5] = 1'b1;
+    wait_idle("fenced requester");
+    if (!find_update(line, update) || !update.clear[5]) begin
+      fail("fenced requester not removed");
+    end
+    if (response_count != responses) begin
+      fail("response sent to a fenced cluster");
+    end
+    void'(line_order[line].pop_front());
+    fen_all_fenced[5] = 1'b0;
+
+    // A granted write-back whose data never comes poisons the line
+    line_wb = make_line(101, 1001);
+    send(4, REQ_READ_UNIQUE, line_wb);
+    wait_idle("fence setup");
+    wb_state[line_wb] = WDAT_DIRTY;
+    grant_seen[4] = 1'b0;
+    send(4, REQ_WRITE_BACK, line_wb);
+    do @(negedge clk); while (!grant_seen[4]);
+    fen_all_fenced[4] = 1'b1;
+    wait_idle("fenced write-back");
+    if (!find_update(line_wb, update) || !update.poison) begin
+      fail("lost write-back data did not poison the line");
+    end
+    fen_all_fenced[4] = 1'b0;
+  endtask
+
+  task automatic case_fenced_owner();
+    line_t line;
+    int    held;
+
+    // The owner is fenced while its snoop is outstanding: the snoop ends as
+    // a miss, the line is poisoned and the requester gets ERR_POISON
+    line = make_line(110, 1100);
+    send(3, REQ_READ_UNIQUE, line);
+    wait_idle("fenced owner setup");
+    snoop_mode[line] = SNOOP_HOLD;
+    send(1, REQ_READ_SHARED, line);
+    repeat (20) @(negedge clk);
+    if (held_snoops.size() != 1) begin
+      fail("snoop to the owner not held");
+    end else begin
+      held = held_snoops[0];
+      expect_err[held] = ERR_POISON;
+    end
+    fen_all_fenced[3] = 1'b1;
+    release_held();
+    wait_idle("fenced owner");
+    if (count_updates(line) != 1) begin
+      fail("fenced owner's line not poisoned");
+    end
+    fen_all_fenced[3] = 1'b0;
+  endtask
+
+  task automatic case_timeout();
+    line_t line;
+
+    // A requester that never sends CompAck is reported after eight ticks,
+    // and its entry leaves once the cluster is fenced
+    line = make_line(120, 1200);
+    ack_silent[2] = 1'b1;
+    send(2, REQ_READ_SHARED, line);
+    repeat (40) @(negedge clk);
+    if (!trk_fen_busy[2]) begin
+      fail("requester not busy while its transaction is live");
+    end
+    repeat (9) begin
+      fen_all_tick = 1'b1;
+      @(negedge clk);
+      fen_all_tick = 1'b0;
+      repeat (3) @(negedge clk);
+    end
+    if (!timeout_seen[2] || (timeout_seen & ~(cl_vec_t'(1) << 2)) != '0) begin
+      fail("CompAck timeout not reported for its cluster");
+    end
+    fen_all_fenced[2] = 1'b1;
+    wait_idle("timeout");
+    if (trk_fen_busy[2]) begin
+      fail("fenced requester still busy");
+    end
+    fen_all_fenced[2] = 1'b0;
+    ack_silent[2] = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  initial begin
+    seed                  = 32'h5eed_1234;
+    cycle                 = 0;
+    errors                = 0;
+    write_count           = 0;
+    flush_count           = 0;
+    response_count        = 0;
+    last_retire_cycle     = 0;
+    internal_retire_cycle = 0;
+    op_pending            = 1'b0;
+    spawn_last            = 1'b0;
+    rsp_ready_percent     = 70;
+    snp_ready_percent     = 70;
+    probe_taken           = 1'b0;
+    foreach (grant_seen[c]) grant_seen[c] = 1'b0;
+    foreach (ack_silent[c]) ack_silent[c] = 1'b0;
+    timeout_seen = '0;
+    foreach (txn_next[c]) txn_next[c] = 0;
+    foreach (expect_valid[i]) expect_valid[i] = 1'b0;
+
+    rst_n               = 1'b0;
+    sf_trk_bank_ready   = '1;
+    fen_all_active      = '1;
+    fen_all_fenced      = '0;
+    fen_all_tick        = 1'b0;
+    fen_trk_walk_valid  = 1'b0;
+    fen_trk_walk        = '0;
+    scr_trk_probe_valid = 1'b0;
+    scr_trk_probe_set   = '0;
+    scr_trk_clear_valid = 1'b0;
+    scr_trk_clear       = '0;
+    scr_trk_done_valid  = 1'b0;
+    scr_trk_done_idx    = '0;
+    fen_trk_synd_ready  = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    case_basic();
+    case_maintenance();
+    case_updates();
+    case_chain();
+    case_park();
+    case_backinv();
+    case_retry();
+    case_scrub();
+    case_fairness();
+    case_capacity();
+    case_quota();
+    case_fence();
+    case_fenced_owner();
+    case_timeout();
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_cghn_tracker: %0d errors", errors);
+    end
+    $display("tb_cghn_tracker: %0d cycles, %0d responses, %0d writes, %0d updates, %0d syndromes",
+             cycle, response_count, write_count, update_log.size(), synd_log.size());
+    $display("PASS tb_cghn_tracker");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,324 @@
+// ============================================================================
+// cghn_trk_admit.sv : op arbiter, hazard CAM and replay queue
+// ============================================================================
+
+module cghn_trk_admit
+  import cghn_pkg::*;
+  import cghn_trk_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    // Entry view
+    input  trk_phase_e                entry_phase        [ TRK_DEPTH],
+    input  trk_kind_e                 entry_kind         [ TRK_DEPTH],
+    input  line_t                     entry_line         [ TRK_DEPTH],
+    input  cl_t                       entry_cluster      [ TRK_DEPTH],
+    input  req_op_e                   entry_op           [ TRK_DEPTH],
+    input  trk_vec_t                  entry_tail,
+    input  trk_vec_t                  entry_way_valid,
+    input  way_t                      entry_way          [ TRK_DEPTH],
+    input  trk_vec_t                  entry_wake,
+    // Sources
+    input  cl_vec_t                   ing_trk_req_valid,
+    input  ing_req_t                  ing_trk_req        [N_CLUSTERS],
+    output cl_vec_t                   trk_ing_req_ready,
+    input  logic                      upd_valid,
+    input  trk_update_t               upd_data,
+    output logic                      upd_ready,
+    input  logic                      scr_trk_clear_valid,
+    input  scrub_update_t             scr_trk_clear,
+    output logic                      trk_scr_clear_ready,
+    input  logic                      fen_trk_walk_valid,
+    input  fence_walk_t               fen_trk_walk,
+    output logic                      trk_fen_walk_ready,
+    input  logic                      scr_trk_probe_valid,
+    input  set_t                      scr_trk_probe_set,
+    output logic                      trk_scr_probe_ready,
+    // Snoop filter op
+    input  logic          [BANKS-1:0] sf_trk_bank_ready,
+    output logic                      trk_sf_op_valid,
+    output sf_op_t                    trk_sf_op,
+    // Internal entry offer
+    output logic                      int_free_valid,
+    output trk_t                      int_free_idx,
+    // Admission events
+    output logic                      admit_new_valid,
+    output trk_t                      admit_new_idx,
+    output cl_t                       admit_cluster,
+    output ing_req_t                  admit_req,
+    output logic                      admit_replay_valid,
+    output trk_t                      admit_replay_idx,
+    output trk_mode_e                 admit_mode,
+    output logic                      admit_link_valid,
+    output trk_t                      admit_link_pred,
+    output trk_vec_t                  queue_push
+);
+
+  localparam int REPLAY_DEPTH = 2;
+  localparam int REPLAY_W = $bits(trk_replay_t);
+
+  // ==========================================================================
+  // Free entries
+  // ==========================================================================
+
+  logic req_free_valid;
+  trk_t req_free_idx;
+
+  always_comb begin
+    req_free_valid = 1'b0;
+    req_free_idx   = '0;
+    for (int i = REQ_DEPTH - 1; i >= 0; i--) begin
+      if (entry_phase[i] == PH_FREE) begin
+        req_free_valid = 1'b1;
+        req_free_idx   = trk_t'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    int_free_valid = 1'b0;
+    int_free_idx   = '0;
+    for (int i = TRK_DEPTH - 1; i >= REQ_DEPTH; i--) begin
+      if (entry_phase[i] == PH_FREE) begin
+        int_free_valid = 1'b1;
+        int_free_idx   = trk_t'(i);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Replay queue
+  // ==========================================================================
+
+  trk_vec_t                                 wake_grant;
+  trk_t                                     wake_index;
+  logic                                     replay_push_ready;
+  logic                                     replay_push;
+  trk_replay_t                              replay_in;
+  logic                                     replay_valid;
+  logic                                     replay_pop;
+  trk_replay_t                              replay_head;
+
+  // The wake picker waits on push_ready, so the occupancy is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(REPLAY_DEPTH+1)-1:0] replay_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cghn_rr_arb #(
+      .N(TRK_DEPTH)
+  ) u_wake_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (entry_wake),
+      .arb_advance  (replay_push),
+      .arb_gnt      (wake_grant),
+      .arb_gnt_index(wake_index)
+  );
+
+  assign replay_push = (entry_wake != '0) && replay_push_ready;
+  assign queue_push = replay_push ? wake_grant : '0;
+  assign replay_in = '{
+          trk_idx: wake_index,
+          cluster: entry_cluster[wake_index],
+          op: entry_op[wake_index],
+          line: entry_line[wake_index]
+      };
+
+  cghn_fifo #(
+      .DEPTH(REPLAY_DEPTH),
+      .WIDTH(REPLAY_W)
+  ) u_replay_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(replay_push),
+      .push_ready(replay_push_ready),
+      .push_data (replay_in),
+      .pop_valid (replay_valid),
+      .pop_ready (replay_pop),
+      .pop_data  (replay_head),
+      .count     (replay_count)
+  );
+
+  // ==========================================================================
+  // Candidates
+  // ==========================================================================
+
+  cl_vec_t cluster_eligible;
+  cl_vec_t cluster_grant;
+  cl_t     cluster_index;
+  logic    sel_update;
+  logic    sel_clear;
+  logic    sel_replay;
+  logic    sel_new;
+  logic    sel_walk;
+  logic    sel_probe;
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cluster_eligible[c] = ing_trk_req_valid[c] && req_free_valid &&
+          sf_trk_bank_ready[set_bank(line_set(ing_trk_req[c].line))];
+    end
+  end
+
+  cghn_rr_arb #(
+      .N(N_CLUSTERS)
+  ) u_cluster_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (cluster_eligible),
+      .arb_advance  (sel_new),
+      .arb_gnt      (cluster_grant),
+      .arb_gnt_index(cluster_index)
+  );
+
+  assign sel_update = upd_valid && sf_trk_bank_ready[set_bank(line_set(upd_data.line))];
+  assign sel_clear = !sel_update && scr_trk_clear_valid && sf_trk_bank_ready[set_bank(
+      scr_trk_clear.set
+  )];
+  assign sel_replay = !sel_update && !sel_clear && replay_valid && sf_trk_bank_ready[set_bank(
+      line_set(replay_head.line)
+  )];
+  assign sel_new = !sel_update && !sel_clear && !sel_replay && (cluster_eligible != '0);
+  assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && fen_trk_walk_valid
+      && sf_trk_bank_ready[set_bank(
+      fen_trk_walk.set
+  )];
+  assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk
+      && scr_trk_probe_valid && int_free_valid && sf_trk_bank_ready[set_bank(
+      scr_trk_probe_set
+  )];
+
+  // ==========================================================================
+  // Hazard CAM
+  // ==========================================================================
+
+  line_t    lookup_line;
+  set_t     lookup_set;
+  trk_vec_t line_equal;
+  trk_vec_t set_equal;
+  trk_vec_t probe_set_equal;
+  trk_vec_t req_tail_hit;
+  trk_vec_t backinv_tail_hit;
+  trk_vec_t scrub_hit;
+  trk_vec_t pred_hit;
+  trk_t     pred_idx;
+  way_vec_t lookup_pinned;
+  way_vec_t probe_pinned;
+  logic     lookup_hit;
+
+  assign lookup_line = sel_replay ? replay_head.line : ing_trk_req[cluster_index].line;
+  assign lookup_set  = line_set(lookup_line);
+
+  always_comb begin
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      logic live;
+      live = entry_phase[i] != PH_FREE;
+      line_equal[i] = entry_line[i] == lookup_line;
+      set_equal[i] = live && (line_set(entry_line[i]) == lookup_set);
+      probe_set_equal[i] = live && (line_set(entry_line[i]) == scr_trk_probe_set);
+      req_tail_hit[i] = live && entry_tail[i] && (entry_kind[i] == KIND_REQ) && line_equal[i];
+      backinv_tail_hit[i] = live && entry_tail[i] && (entry_kind[i] == KIND_BACKINV)
+          && line_equal[i];
+      scrub_hit[i] = set_equal[i] && (entry_kind[i] == KIND_SCRUB);
+    end
+  end
+
+  // A replay is the head of its own chain, so it compares with internal
+  // entries only and never with itself or its followers.
+  assign pred_hit = (sel_new && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
+
+  always_comb begin
+    pred_idx = '0;
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      if (pred_hit[i]) begin
+        pred_idx = pred_idx | trk_t'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    lookup_pinned = '0;
+    probe_pinned  = '0;
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      if (set_equal[i] && entry_way_valid[i]) begin
+        lookup_pinned[entry_way[i]] = 1'b1;
+      end
+      if (probe_set_equal[i] && entry_way_valid[i]) begin
+        probe_pinned[entry_way[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (pred_hit != '0) begin
+      admit_mode = MODE_CHAIN;
+    end else if (scrub_hit != '0) begin
+      admit_mode = MODE_PARK;
+    end else begin
+      admit_mode = MODE_LOOKUP;
+    end
+  end
+
+  assign lookup_hit = admit_mode != MODE_LOOKUP;
+
+  // ==========================================================================
+  // Op
+  // ==========================================================================
+
+  always_comb begin
+    trk_sf_op = '0;
+    if (sel_update) begin
+      trk_sf_op.kind    = OP_UPDATE;
+      trk_sf_op.trk_idx = upd_data.trk_idx;
+      trk_sf_op.line    = upd_data.line;
+      trk_sf_op.way     = upd_data.way;
+      trk_sf_op.update  = upd_data.update;
+    end else if (sel_clear) begin
+      trk_sf_op.kind        = OP_SCRUB_CLEAR;
+      trk_sf_op.trk_idx     = scr_trk_clear.trk_idx;
+      trk_sf_op.line        = line_t'(scr_trk_clear.set);
+      trk_sf_op.scrub_clear = scr_trk_clear.clear;
+    end else if (sel_replay || sel_new) begin
+      trk_sf_op.kind    = OP_LOOKUP;
+      trk_sf_op.trk_idx = sel_replay ? replay_head.trk_idx : req_free_idx;
+      trk_sf_op.cluster = sel_replay ? replay_head.cluster : cluster_index;
+      trk_sf_op.req_op  = sel_replay ? replay_head.op : ing_trk_req[cluster_index].op;
+      trk_sf_op.line    = lookup_line;
+      trk_sf_op.pinned  = lookup_pinned;
+    end else if (sel_walk) begin
+      trk_sf_op.kind          = OP_FENCE_WALK;
+      trk_sf_op.line          = line_t'(fen_trk_walk.set);
+      trk_sf_op.fence_mask    = fen_trk_walk.fence_mask;
+      trk_sf_op.update.poison = fen_trk_walk.poison;
+    end else if (sel_probe) begin
+      trk_sf_op.kind    = OP_SCRUB_PROBE;
+      trk_sf_op.trk_idx = int_free_idx;
+      trk_sf_op.line    = line_t'(scr_trk_probe_set);
+      trk_sf_op.pinned  = probe_pinned;
+    end
+  end
+
+  assign trk_sf_op_valid = sel_update || sel_clear || ((sel_replay || sel_new) && !lookup_hit)
+      || sel_walk || sel_probe;
+
+  // ==========================================================================
+  // Handshakes and events
+  // ==========================================================================
+
+  assign upd_ready = sel_update;
+  assign trk_scr_clear_ready = sel_clear;
+  assign trk_fen_walk_ready = sel_walk;
+  assign trk_scr_probe_ready = sel_probe;
+  assign replay_pop = sel_replay;
+  assign trk_ing_req_ready = sel_new ? cluster_grant : '0;
+
+  assign admit_new_valid = sel_new;
+  assign admit_new_idx = req_free_idx;
+  assign admit_cluster = cluster_index;
+  assign admit_req = ing_trk_req[cluster_index];
+  assign admit_replay_valid = sel_replay;
+  assign admit_replay_idx = replay_head.trk_idx;
+  assign admit_link_valid = (sel_new || sel_replay) && (pred_hit != '0);
+  assign admit_link_pred = pred_idx;
+
+endmodule

@@ -1,0 +1,73 @@
+// ============================================================================
+// cghn_trk_stage.sv : round-robin pick of entry requests into a register
+// ============================================================================
+
+module cghn_trk_stage #(
+    parameter int unsigned N     = 4,
+    parameter int unsigned WIDTH = 8
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic [    N-1:0]            stage_req,
+    input  logic [    N-1:0][WIDTH-1:0] stage_data,
+    output logic [    N-1:0]            stage_take,
+    output logic                        out_valid,
+    output logic [WIDTH-1:0]            out_data,
+    input  logic                        out_ready
+);
+
+  localparam int unsigned INDEX_W = $clog2(N);
+
+  logic [      N-1:0] grant;
+  logic [INDEX_W-1:0] grant_index;
+  logic               load;
+  logic [  WIDTH-1:0] pick;
+  logic               valid_q;
+  logic [  WIDTH-1:0] data_q;
+
+  // ==========================================================================
+  // Pick
+  // ==========================================================================
+
+  // The output register holds the payload stable until it is taken, so the
+  // arbiter may move on as soon as the register loads.
+  assign load = (stage_req != '0) && (!valid_q || out_ready);
+
+  cghn_rr_arb #(
+      .N(N)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (stage_req),
+      .arb_advance  (load),
+      .arb_gnt      (grant),
+      .arb_gnt_index(grant_index)
+  );
+
+  assign stage_take = load ? grant : '0;
+  assign pick       = stage_data[grant_index];
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else if (load || out_ready) begin
+      valid_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_q <= '0;
+    end else if (load) begin
+      data_q <= pick;
+    end
+  end
+
+  assign out_valid = valid_q;
+  assign out_data  = data_q;
+
+endmodule
