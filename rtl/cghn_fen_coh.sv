@@ -20,9 +20,14 @@ module cghn_fen_coh
     output logic       fen_fence_start
 );
 
-  coh_state_e state_d;
-  logic       seen_low_q;
-  logic       unfence_ok;
+  localparam int IDLE_MIN = REQ_CREDITS + 1;
+  localparam int IDLE_W = $clog2(IDLE_MIN + 1);
+
+  coh_state_e              state_d;
+  logic                    seen_low_q;
+  logic                    unfence_ok;
+  logic       [IDLE_W-1:0] idle_cycles_q;
+  logic                    idle_long;
 
   // ==========================================================================
   // State
@@ -40,7 +45,7 @@ module cghn_fen_coh
         end
       end
       COH_IDLE: begin
-        if (cl_hn_coh_req && sf_all_init_done) begin
+        if (cl_hn_coh_req && sf_all_init_done && idle_long) begin
           state_d = COH_JOINED;
         end
       end
@@ -76,6 +81,20 @@ module cghn_fen_coh
       fen_state_q <= state_d;
     end
   end
+
+  // A rejoin waits until the ingress has drained the request FIFO of the
+  // old session, which it does one entry a cycle while inactive.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles_q <= '0;
+    end else if (fen_state_q != COH_IDLE) begin
+      idle_cycles_q <= '0;
+    end else if (!idle_long) begin
+      idle_cycles_q <= idle_cycles_q + 1'b1;
+    end
+  end
+
+  assign idle_long = idle_cycles_q == IDLE_W'(IDLE_MIN);
 
   assign fen_leave_start = (fen_state_q == COH_JOINED) && (state_d == COH_LEAVING);
   assign fen_fence_start = (fen_state_q != COH_FENCED) && (state_d == COH_FENCED);

@@ -306,7 +306,7 @@ module tb_cghn_fence;
     // Fence from a timeout
     walk_ops = 0;
     cl_hn_coh_req[0] = 1'b1;
-    cycles(3);
+    cycles(REQ_CREDITS + 3);
     expect_state(0, COH_JOINED, "rejoin");
     rsp_fen_timeout[1] = 1'b1;
     @(negedge clk);
@@ -342,7 +342,7 @@ module tb_cghn_fence;
     unfence(1);
     expect_state(1, COH_IDLE, "unfence");
     cl_hn_coh_req[1] = 1'b1;
-    cycles(3);
+    cycles(REQ_CREDITS + 3);
     expect_state(1, COH_JOINED, "join after unfence");
 
     // Tick period at one eighth of the timeout
