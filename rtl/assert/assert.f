@@ -17,3 +17,5 @@ rtl/assert/cghn_dbuf_chk.sv
 rtl/assert/cghn_mem_bind.sv
 rtl/assert/cghn_tracker_chk.sv
 rtl/assert/cghn_tracker_bind.sv
+rtl/assert/cghn_formal_sva.sv
+rtl/assert/cghn_formal_bind.sv

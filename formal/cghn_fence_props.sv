@@ -1,0 +1,102 @@
+// ============================================================================
+// cghn_fence_props.sv : coherency handshake and fence properties
+// ============================================================================
+
+module cghn_fence_props
+  import cghn_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sf_all_init_done,
+    input cl_vec_t    hn_cl_coh_ack,
+    input cl_vec_t    fen_all_join,
+    input cl_vec_t    fen_all_fenced,
+    input coh_state_e fen_reg_coh_state      [N_CLUSTERS],
+    input logic       reg_fen_unfence_valid,
+    input cl_t        reg_fen_unfence_cluster
+);
+
+  logic    first_q;
+  logic    init_seen_q;
+  cl_vec_t fenced_q;
+  cl_vec_t ack_q;
+  cl_vec_t unfence;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  initial first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  // The snoop filter raises init done once and holds it until reset.
+  always_ff @(posedge clk) begin
+    if (!first_q && rst_n && $past(rst_n)) begin
+      assume (!$past(sf_all_init_done) || sf_all_init_done);
+    end
+  end
+
+  always_comb begin
+    assume (rst_n == !first_q);
+  end
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_unfence
+    assign unfence[c] = reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 1'b0;
+      ack_q       <= '0;
+    end else begin
+      init_seen_q <= init_seen_q || sf_all_init_done;
+      ack_q       <= hn_cl_coh_ack;
+    end
+  end
+
+  // A cluster stays fenced from its fence until software unfences it.
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fenced
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fenced_q[c] <= 1'b0;
+      end else if (unfence[c]) begin
+        fenced_q[c] <= 1'b0;
+      end else if (fen_reg_coh_state[c] == COH_FENCED) begin
+        fenced_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((hn_cl_coh_ack == '0) || init_seen_q);
+      assert ((hn_cl_coh_ack & fenced_q) == '0);
+      assert ((hn_cl_coh_ack & fen_all_fenced) == '0);
+      assert (fen_all_join == (hn_cl_coh_ack & ~ack_q));
+    end
+  end
+
+endmodule
+
+bind cghn_fence cghn_fence_props u_cghn_fence_props (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .sf_all_init_done       (sf_all_init_done),
+    .hn_cl_coh_ack          (hn_cl_coh_ack),
+    .fen_all_join           (fen_all_join),
+    .fen_all_fenced         (fen_all_fenced),
+    .fen_reg_coh_state      (fen_reg_coh_state),
+    .reg_fen_unfence_valid  (reg_fen_unfence_valid),
+    .reg_fen_unfence_cluster(reg_fen_unfence_cluster)
+);
