@@ -17,5 +17,13 @@ rtl/assert/cghn_dbuf_chk.sv
 rtl/assert/cghn_mem_bind.sv
 rtl/assert/cghn_tracker_chk.sv
 rtl/assert/cghn_tracker_bind.sv
-rtl/assert/cghn_formal_sva.sv
+rtl/assert/cghn_fifo_formal_sva.sv
+rtl/assert/cghn_credit_formal_sva.sv
+rtl/assert/cghn_rr_arb_formal_sva.sv
+rtl/assert/cghn_fence_formal_sva.sv
+rtl/assert/cghn_ing_req_formal_sva.sv
+rtl/assert/cghn_ingress_formal_sva.sv
+rtl/assert/cghn_dbuf_formal_sva.sv
+rtl/assert/cghn_mem_formal_sva.sv
+rtl/assert/cghn_tracker_formal_sva.sv
 rtl/assert/cghn_formal_bind.sv

@@ -1,0 +1,62 @@
+// ============================================================================
+// cghn_fence_formal_sva.sv : fence control properties
+// ============================================================================
+
+// The disable iff in these checkers samples the asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
+
+module cghn_fence_formal_sva
+  import cghn_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sf_all_init_done,
+    input cl_vec_t    hn_cl_coh_ack,
+    input cl_vec_t    fen_all_join,
+    input cl_vec_t    fen_all_fenced,
+    input coh_state_e fen_reg_coh_state      [N_CLUSTERS],
+    input logic       reg_fen_unfence_valid,
+    input cl_t        reg_fen_unfence_cluster
+);
+
+  logic    init_seen_q;
+  cl_vec_t fenced_q;
+  cl_vec_t ack_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 1'b0;
+      ack_q       <= '0;
+    end else begin
+      init_seen_q <= init_seen_q || sf_all_init_done;
+      ack_q       <= hn_cl_coh_ack;
+    end
+  end
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fenced
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fenced_q[c] <= 1'b0;
+      end else if (reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))) begin
+        fenced_q[c] <= 1'b0;
+      end else if (fen_reg_coh_state[c] == COH_FENCED) begin
+        fenced_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (hn_cl_coh_ack != '0) |-> init_seen_q)
+  else $error("cghn_fence: coh_ack before init done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (hn_cl_coh_ack & fenced_q) == '0)
+  else $error("cghn_fence: coh_ack to a fenced cluster");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (hn_cl_coh_ack & fen_all_fenced) == '0)
+  else $error("cghn_fence: coh_ack while fenced");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fen_all_join == (hn_cl_coh_ack & ~ack_q))
+  else $error("cghn_fence: join pulse not at the rise of coh_ack");
+
+endmodule
+
+/* verilator lint_on SYNCASYNCNET */
