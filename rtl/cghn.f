@@ -18,6 +18,15 @@ rtl/cghn_trk_stage.sv
 rtl/cghn_trk_entry.sv
 rtl/cghn_trk_admit.sv
 rtl/cghn_tracker.sv
+rtl/cghn_sf_init.sv
+rtl/cghn_sf_slots.sv
+rtl/cghn_sf_bank.sv
+rtl/cghn_sf_way.sv
+rtl/cghn_sf_norm.sv
+rtl/cghn_sf_victim.sv
+rtl/cghn_sf_table.sv
+rtl/cghn_sf_update.sv
+rtl/cghn_sf_decide.sv
 rtl/cghn_sf.sv
 rtl/cghn_snp_entry.sv
 rtl/cghn_snp_port.sv

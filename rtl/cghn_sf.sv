@@ -30,4 +30,267 @@ module cghn_sf
     output logic                     sf_reg_backinv_event
 );
 
+  // ==========================================================================
+  // Init walk and bank slots
+  // ==========================================================================
+
+  logic              init_write;
+  row_t              init_row;
+  logic              init_done;
+  logic  [BANKS-1:0] bank_write_w;
+  bank_t             op_bank_i;
+  row_t              op_row_i;
+
+  cghn_sf_init u_init (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_bank_write(init_write),
+      .init_bank_row  (init_row),
+      .init_all_done  (init_done)
+  );
+
+  assign op_bank_i = set_bank(line_set(trk_sf_op.line));
+  assign op_row_i  = set_row(line_set(trk_sf_op.line));
+
+  cghn_sf_slots u_slots (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slots_init_done   (init_done),
+      .slots_issue_valid (trk_sf_op_valid),
+      .slots_issue_bank  (op_bank_i),
+      .slots_write_bank_w(bank_write_w),
+      .slots_bank_ready  (sf_trk_bank_ready)
+  );
+
+  assign sf_all_init_done = init_done;
+
+  // ==========================================================================
+  // Pipe registers
+  // ==========================================================================
+
+  logic     valid_r;
+  sf_op_t   op_r;
+
+  logic     valid_d;
+  sf_op_t   op_d;
+  sf_set_t  base_set_d;
+  way_vec_t base_age_d;
+  way_vec_t tag_equal_d;
+  way_vec_t pinned_d;
+  logic     claimed_d;
+  logic     follows_d;
+  logic     same_line_d;
+  logic     wr_pending_d;
+
+  logic     valid_w;
+  set_t     set_w;
+  sf_set_t  new_set_w;
+  way_vec_t new_age_w;
+  way_vec_t held_ways_w;
+  logic     install_w;
+  way_t     install_way_w;
+  logic     victim_claim_w;
+  tag_t     victim_tag_w;
+  logic     set_claim_w;
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  sf_set_t  bank_set_r     [BANKS];
+  way_vec_t bank_age_r     [BANKS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    cghn_sf_bank u_bank (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .bank_init_write (init_write),
+        .bank_init_row   (init_row),
+        .bank_read_i     (trk_sf_op_valid && op_bank_i == bank_t'(b)),
+        .bank_read_row_i (op_row_i),
+        .bank_write_w    (bank_write_w[b]),
+        .bank_write_row_w(set_row(set_w)),
+        .bank_write_set_w(new_set_w),
+        .bank_write_age_w(new_age_w),
+        .bank_read_set_r (bank_set_r[b]),
+        .bank_read_age_r (bank_age_r[b])
+    );
+  end
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= trk_sf_op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_sf_op_valid) begin
+      op_r <= trk_sf_op;
+    end
+  end
+
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+
+  set_t     set_r;
+  tag_t     tag_r;
+  sf_set_t  base_set_r;
+  way_vec_t base_age_r;
+  way_vec_t tag_equal_r;
+  logic     behind_write_r;
+  logic     follows_r;
+  logic     claimed_r;
+
+  assign set_r          = line_set(op_r.line);
+  assign tag_r          = line_tag(op_r.line);
+
+  // The op in the write stage wrote after this op read its array, and the
+  // op in the decide stage has not written yet; both are bypassed.
+  assign behind_write_r = valid_w && set_w == set_r;
+  assign follows_r      = valid_d && line_set(op_d.line) == set_r;
+
+  assign base_set_r     = behind_write_r ? new_set_w : bank_set_r[set_bank(set_r)];
+  assign base_age_r     = behind_write_r ? new_age_w : bank_age_r[set_bank(set_r)];
+
+  // Tag compare
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_tag
+    assign tag_equal_r[w] = base_set_r[w].tag == tag_r;
+  end
+
+  assign claimed_r = behind_write_r && (set_claim_w ||
+      (victim_claim_w && victim_tag_w == tag_r && op_r.kind == OP_LOOKUP));
+
+  assign sf_mem_chk_line = op_r.line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d <= 1'b0;
+    end else begin
+      valid_d <= valid_r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_r) begin
+      op_d         <= op_r;
+      base_set_d   <= base_set_r;
+      base_age_d   <= base_age_r;
+      tag_equal_d  <= tag_equal_r;
+      pinned_d     <= op_r.pinned | (behind_write_r ? held_ways_w : '0);
+      claimed_d    <= claimed_r;
+      follows_d    <= follows_r;
+      same_line_d  <= tag_r == line_tag(op_d.line);
+      wr_pending_d <= mem_sf_wr_hit;
+    end
+  end
+
+  // ==========================================================================
+  // Decide stage
+  // ==========================================================================
+
+  tag_t     tag_d;
+  sf_set_t  set_in_d;
+  way_vec_t age_in_d;
+  way_vec_t tag_equal_in_d;
+  way_vec_t pinned_in_d;
+  logic     claimed_in_d;
+
+  sf_set_t  new_set_d;
+  way_vec_t new_age_d;
+  way_vec_t held_ways_d;
+  logic     install_d;
+  way_t     install_way_d;
+  logic     victim_claim_d;
+  tag_t     victim_tag_d;
+  logic     set_claim_d;
+
+  assign tag_d = line_tag(op_d.line);
+
+  // The op ahead, now in the write stage, only changes a tag where it
+  // installed its own line.
+  always_comb begin
+    set_in_d       = follows_d ? new_set_w : base_set_d;
+    age_in_d       = follows_d ? new_age_w : base_age_d;
+    tag_equal_in_d = tag_equal_d;
+    pinned_in_d    = pinned_d;
+    claimed_in_d   = claimed_d;
+    if (follows_d) begin
+      pinned_in_d = pinned_d | held_ways_w;
+      claimed_in_d = claimed_d || set_claim_w ||
+          (victim_claim_w && victim_tag_w == tag_d && op_d.kind == OP_LOOKUP);
+      if (install_w) begin
+        tag_equal_in_d[install_way_w] = same_line_d;
+      end
+    end
+  end
+
+  cghn_sf_decide u_decide (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .decide_valid_d       (valid_d),
+      .decide_op_d          (op_d),
+      .decide_set_d         (set_in_d),
+      .decide_age_d         (age_in_d),
+      .decide_tag_equal_d   (tag_equal_in_d),
+      .decide_pinned_d      (pinned_in_d),
+      .decide_claimed_d     (claimed_in_d),
+      .decide_wr_pending_d  (wr_pending_d),
+      .fen_all_fenced       (fen_all_fenced),
+      .trk_sf_int_valid     (trk_sf_int_valid),
+      .trk_sf_int_idx       (trk_sf_int_idx),
+      .trk_sf_int_quota_ok  (trk_sf_int_quota_ok),
+      .decide_new_set_d     (new_set_d),
+      .decide_new_age_d     (new_age_d),
+      .decide_held_ways_d   (held_ways_d),
+      .decide_install_d     (install_d),
+      .decide_install_way_d (install_way_d),
+      .decide_victim_claim_d(victim_claim_d),
+      .decide_victim_tag_d  (victim_tag_d),
+      .decide_set_claim_d   (set_claim_d),
+      .sf_trk_dec_valid     (sf_trk_dec_valid),
+      .sf_trk_dec           (sf_trk_dec),
+      .sf_trk_backinv_valid (sf_trk_backinv_valid),
+      .sf_trk_backinv       (sf_trk_backinv),
+      .sf_scr_scrub_valid   (sf_scr_scrub_valid),
+      .sf_scr_scrub         (sf_scr_scrub),
+      .sf_scr_deferred      (sf_scr_deferred),
+      .sf_fen_walk_ack      (sf_fen_walk_ack),
+      .sf_mem_rd_valid      (sf_mem_rd_valid),
+      .sf_mem_rd            (sf_mem_rd),
+      .sf_reg_backinv_event (sf_reg_backinv_event)
+  );
+
+  // ==========================================================================
+  // Write stage
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_w <= 1'b0;
+    end else begin
+      valid_w <= valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d) begin
+      set_w          <= line_set(op_d.line);
+      new_set_w      <= new_set_d;
+      new_age_w      <= new_age_d;
+      held_ways_w    <= held_ways_d;
+      install_w      <= install_d;
+      install_way_w  <= install_way_d;
+      victim_claim_w <= victim_claim_d;
+      victim_tag_w   <= victim_tag_d;
+      set_claim_w    <= set_claim_d;
+    end
+  end
+
 endmodule

@@ -27,3 +27,5 @@ rtl/assert/cghn_dbuf_formal_sva.sv
 rtl/assert/cghn_mem_formal_sva.sv
 rtl/assert/cghn_tracker_formal_sva.sv
 rtl/assert/cghn_formal_bind.sv
+rtl/assert/cghn_sf_chk.sv
+rtl/assert/cghn_sf_bind.sv

@@ -1,0 +1,431 @@
+// ============================================================================
+// cghn_sf_decide.sv : snoop filter decide stage
+// ============================================================================
+
+module cghn_sf_decide
+  import cghn_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         decide_valid_d,
+    // The op's own pinned ways arrive merged into decide_pinned_d.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sf_op_t       decide_op_d,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sf_set_t      decide_set_d,
+    input  way_vec_t     decide_age_d,
+    input  way_vec_t     decide_tag_equal_d,
+    input  way_vec_t     decide_pinned_d,
+    input  logic         decide_claimed_d,
+    input  logic         decide_wr_pending_d,
+    input  cl_vec_t      fen_all_fenced,
+    input  logic         trk_sf_int_valid,
+    input  trk_t         trk_sf_int_idx,
+    input  cl_vec_t      trk_sf_int_quota_ok,
+    output sf_set_t      decide_new_set_d,
+    output way_vec_t     decide_new_age_d,
+    output way_vec_t     decide_held_ways_d,
+    output logic         decide_install_d,
+    output way_t         decide_install_way_d,
+    output logic         decide_victim_claim_d,
+    output tag_t         decide_victim_tag_d,
+    output logic         decide_set_claim_d,
+    output logic         sf_trk_dec_valid,
+    output sf_decision_t sf_trk_dec,
+    output logic         sf_trk_backinv_valid,
+    output sf_backinv_t  sf_trk_backinv,
+    output logic         sf_scr_scrub_valid,
+    output sf_scrub_t    sf_scr_scrub,
+    output logic         sf_scr_deferred,
+    output logic         sf_fen_walk_ack,
+    output logic         sf_mem_rd_valid,
+    output mem_req_t     sf_mem_rd,
+    output logic         sf_reg_backinv_event
+);
+
+  // ==========================================================================
+  // Op and per-way view
+  // ==========================================================================
+
+  logic                   is_lookup;
+  logic                   is_update;
+  logic                   is_probe;
+  logic                   is_clear;
+  logic                   is_walk;
+  set_t                   op_set;
+  tag_t                   op_tag;
+
+  cl_vec_t  [SF_WAYS-1:0] way_holders;
+  way_vec_t               way_valid;
+  way_vec_t               way_free;
+  way_vec_t               way_sc;
+  way_vec_t               way_uq;
+  way_vec_t               way_ow;
+  way_vec_t               way_poisoned;
+  way_vec_t               way_has_holders;
+  sf_set_t                walk_set;
+  sf_set_t                clear_set;
+
+  assign is_lookup = decide_valid_d && decide_op_d.kind == OP_LOOKUP;
+  assign is_update = decide_valid_d && decide_op_d.kind == OP_UPDATE;
+  assign is_probe  = decide_valid_d && decide_op_d.kind == OP_SCRUB_PROBE;
+  assign is_clear  = decide_valid_d && decide_op_d.kind == OP_SCRUB_CLEAR;
+  assign is_walk   = decide_valid_d && decide_op_d.kind == OP_FENCE_WALK;
+  assign op_set    = line_set(decide_op_d.line);
+  assign op_tag    = line_tag(decide_op_d.line);
+
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_way
+    cghn_sf_way u_way (
+        .way_entry       (decide_set_d[w]),
+        .way_fenced      (fen_all_fenced),
+        .way_fence_mask  (decide_op_d.fence_mask),
+        .way_fence_poison(decide_op_d.update.poison),
+        .way_scrub_clear (decide_op_d.scrub_clear[w]),
+        .way_holders     (way_holders[w]),
+        .way_valid       (way_valid[w]),
+        .way_free        (way_free[w]),
+        .way_sc          (way_sc[w]),
+        .way_uq          (way_uq[w]),
+        .way_ow          (way_ow[w]),
+        .way_poisoned    (way_poisoned[w]),
+        .way_walk_entry  (walk_set[w]),
+        .way_clear_entry (clear_set[w])
+    );
+
+    assign way_has_holders[w] = way_holders[w] != '0;
+  end
+
+  // ==========================================================================
+  // Hit and selected entry
+  // ==========================================================================
+
+  way_vec_t  hit_ways;
+  logic      hit;
+  way_t      hit_way;
+  way_t      select_way;
+  sf_entry_t select_entry;
+
+  function automatic way_t encode_way(way_vec_t ways);
+    encode_way = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (ways[w]) begin
+        encode_way = encode_way | way_t'(w);
+      end
+    end
+  endfunction
+
+  assign hit_ways     = decide_tag_equal_d & way_valid;
+  assign hit          = hit_ways != '0;
+  assign hit_way      = encode_way(hit_ways);
+  assign select_way   = (decide_op_d.kind == OP_UPDATE) ? decide_op_d.way : hit_way;
+  assign select_entry = decide_set_d[select_way];
+
+  // ==========================================================================
+  // Protocol table
+  // ==========================================================================
+
+  logic       table_poison;
+  logic       table_illegal;
+  logic       table_allocate;
+  logic       table_write;
+  sf_entry_t  table_new_entry;
+  snp_op_e    table_snp_op;
+  cl_vec_t    table_snp_targets;
+  logic       table_mem_read;
+  logic       table_mem_read_on_miss;
+  resp_kind_e table_resp;
+  grant_e     table_grant;
+  grant_e     table_grant_if_dirty;
+  logic       table_data_expected;
+  cl_t        table_data_source;
+  logic       table_wb_write;
+  logic       table_owner_present;
+  cl_t        table_owner;
+  cl_vec_t    table_holders;
+  sf_state_e  table_old_state;
+
+  cghn_sf_table u_table (
+      .table_req_op          (decide_op_d.req_op),
+      .table_requester       (decide_op_d.cluster),
+      .table_tag             (op_tag),
+      .table_hit             (hit),
+      .table_entry           (select_entry),
+      .table_fenced          (fen_all_fenced),
+      .table_poison          (table_poison),
+      .table_illegal         (table_illegal),
+      .table_allocate        (table_allocate),
+      .table_write           (table_write),
+      .table_new_entry       (table_new_entry),
+      .table_snp_op          (table_snp_op),
+      .table_snp_targets     (table_snp_targets),
+      .table_mem_read        (table_mem_read),
+      .table_mem_read_on_miss(table_mem_read_on_miss),
+      .table_resp            (table_resp),
+      .table_grant           (table_grant),
+      .table_grant_if_dirty  (table_grant_if_dirty),
+      .table_data_expected   (table_data_expected),
+      .table_data_source     (table_data_source),
+      .table_wb_write        (table_wb_write),
+      .table_owner_present   (table_owner_present),
+      .table_owner           (table_owner),
+      .table_holders         (table_holders),
+      .table_old_state       (table_old_state)
+  );
+
+  // ==========================================================================
+  // Victim and back-invalidation
+  // ==========================================================================
+
+  logic    victim_found;
+  way_t    victim_way;
+  logic    victim_set_full;
+  logic    victim_owned;
+  logic    victim_shared;
+  cl_vec_t victim_holders;
+  logic    victim_taken;
+  logic    internal_ok;
+
+  cghn_sf_victim u_victim (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .victim_free    (way_free),
+      .victim_sc      (way_sc),
+      .victim_uq      (way_uq),
+      .victim_ow      (way_ow),
+      .victim_poisoned(way_poisoned),
+      .victim_recent  (decide_age_d),
+      .victim_pinned  (decide_pinned_d),
+      .victim_advance (victim_taken),
+      .victim_found   (victim_found),
+      .victim_way     (victim_way),
+      .victim_set_full(victim_set_full)
+  );
+
+  assign victim_owned   = way_uq[victim_way] || way_ow[victim_way];
+  assign victim_shared  = way_sc[victim_way];
+  assign victim_holders = way_holders[victim_way];
+  assign internal_ok    = trk_sf_int_valid && (victim_holders & ~trk_sf_int_quota_ok) == '0;
+
+  // ==========================================================================
+  // Lookup result
+  // ==========================================================================
+
+  dec_result_e lookup_result;
+  err_e        lookup_err;
+  logic        lookup_go;
+  logic        lookup_install;
+  logic        lookup_backinv;
+  logic        lookup_has_way;
+  way_t        lookup_way;
+
+  // An owned victim is not replaced: its back-invalidation empties the way
+  // and the request parks until that retires.
+  always_comb begin
+    lookup_result  = DEC_GO;
+    lookup_err     = ERR_NONE;
+    lookup_install = 1'b0;
+    lookup_backinv = 1'b0;
+    if (decide_claimed_d) begin
+      lookup_result = DEC_RETRY;
+    end else if (table_poison) begin
+      lookup_result = DEC_ERROR;
+      lookup_err    = ERR_POISON;
+    end else if (table_illegal) begin
+      lookup_result = DEC_ERROR;
+      lookup_err    = ERR_ILLEGAL;
+    end else if (table_allocate) begin
+      if (!victim_found) begin
+        lookup_result = victim_set_full ? DEC_ERROR : DEC_PARK;
+        lookup_err    = victim_set_full ? ERR_SET_FULL : ERR_NONE;
+      end else if (victim_owned) begin
+        lookup_result  = DEC_PARK;
+        lookup_backinv = internal_ok;
+      end else if (victim_shared) begin
+        lookup_result  = internal_ok ? DEC_GO : DEC_PARK;
+        lookup_install = internal_ok;
+        lookup_backinv = internal_ok;
+      end else begin
+        lookup_install = 1'b1;
+      end
+    end
+  end
+
+  assign lookup_go      = is_lookup && lookup_result == DEC_GO;
+  assign lookup_has_way = lookup_go && (hit || lookup_install);
+  assign lookup_way     = table_allocate ? victim_way : hit_way;
+  assign victim_taken   = is_lookup && (lookup_install || lookup_backinv);
+
+  // ==========================================================================
+  // Scrub probe
+  // ==========================================================================
+
+  way_vec_t query_ways;
+  cl_vec_t  query_holders;
+  logic     scrub_ok;
+
+  assign query_ways = way_valid & ~decide_pinned_d & ~way_poisoned & way_has_holders;
+
+  always_comb begin
+    query_holders = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (query_ways[w]) begin
+        query_holders = query_holders | way_holders[w];
+      end
+    end
+  end
+
+  assign scrub_ok = trk_sf_int_valid && !decide_claimed_d &&
+      (query_holders & ~trk_sf_int_quota_ok) == '0;
+
+  // ==========================================================================
+  // Update op
+  // ==========================================================================
+
+  sf_entry_t update_new_entry;
+
+  cghn_sf_update u_update (
+      .update_entry    (select_entry),
+      .update_holders  (way_holders[select_way]),
+      .update_poisoned (way_poisoned[select_way]),
+      .update_change   (decide_op_d.update),
+      .update_new_entry(update_new_entry)
+  );
+
+  // ==========================================================================
+  // New set and age
+  // ==========================================================================
+
+  way_vec_t touched_age;
+
+  always_comb begin
+    touched_age = decide_age_d | (way_vec_t'(1) << lookup_way);
+    if (touched_age == '1) begin
+      touched_age = way_vec_t'(1) << lookup_way;
+    end
+  end
+
+  always_comb begin
+    decide_new_set_d = decide_set_d;
+    decide_new_age_d = decide_age_d;
+    case (decide_op_d.kind)
+      OP_LOOKUP: begin
+        if (lookup_go && table_write && (hit || lookup_install)) begin
+          decide_new_set_d[lookup_way] = table_new_entry;
+        end
+        if (lookup_has_way) begin
+          decide_new_age_d = touched_age;
+        end
+      end
+      OP_UPDATE: begin
+        decide_new_set_d[decide_op_d.way] = update_new_entry;
+      end
+      OP_SCRUB_PROBE: begin
+        decide_new_age_d = '0;
+      end
+      OP_SCRUB_CLEAR: begin
+        decide_new_set_d = clear_set;
+      end
+      OP_FENCE_WALK: begin
+        decide_new_set_d = walk_set;
+      end
+      default: ;
+    endcase
+  end
+
+  // Ways and lines that younger ops in the pipe must respect
+  assign decide_held_ways_d    = (lookup_has_way || (is_lookup && lookup_backinv)) ?
+      way_vec_t'(1) << lookup_way : '0;
+  assign decide_install_d = lookup_go && lookup_install;
+  assign decide_install_way_d = victim_way;
+  assign decide_victim_claim_d = is_lookup && lookup_backinv;
+  assign decide_victim_tag_d = decide_set_d[victim_way].tag;
+  assign decide_set_claim_d = is_probe && scrub_ok;
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+
+  always_comb begin
+    sf_trk_dec             = '0;
+    sf_trk_dec.trk_idx     = decide_op_d.trk_idx;
+    sf_trk_dec.kind        = decide_op_d.kind;
+    sf_trk_dec.set         = op_set;
+    sf_trk_dec.tag         = op_tag;
+    sf_trk_dec.wr_pending  = decide_wr_pending_d;
+    sf_trk_dec.resp        = RESP_NONE;
+    sf_trk_dec.snp_op      = table_snp_op;
+    sf_trk_dec.data_source = table_data_source;
+    if (decide_op_d.kind == OP_LOOKUP) begin
+      sf_trk_dec.result        = lookup_result;
+      sf_trk_dec.err           = lookup_err;
+      sf_trk_dec.way           = lookup_way;
+      sf_trk_dec.owner_present = table_owner_present;
+      sf_trk_dec.owner         = table_owner;
+      sf_trk_dec.holders       = table_holders;
+      sf_trk_dec.old_state     = table_old_state;
+      if (lookup_result == DEC_GO) begin
+        sf_trk_dec.snp_targets      = table_snp_targets;
+        sf_trk_dec.mem_read         = table_mem_read;
+        sf_trk_dec.mem_read_on_miss = table_mem_read_on_miss;
+        sf_trk_dec.resp             = table_resp;
+        sf_trk_dec.grant            = table_grant;
+        sf_trk_dec.grant_if_dirty   = table_grant_if_dirty;
+        sf_trk_dec.data_expected    = table_data_expected;
+        sf_trk_dec.wb_write         = table_wb_write;
+      end
+    end else begin
+      sf_trk_dec.result = DEC_DONE;
+      sf_trk_dec.way = decide_op_d.way;
+      sf_trk_dec.owner_present = (select_entry.state == SF_UQ || select_entry.state == SF_OW) &&
+          !way_poisoned[select_way];
+      sf_trk_dec.owner = select_entry.owner;
+      sf_trk_dec.holders = way_holders[select_way];
+      sf_trk_dec.old_state = select_entry.state;
+    end
+  end
+
+  assign sf_trk_dec_valid = is_lookup || is_update || is_clear;
+
+  // ==========================================================================
+  // Spawned transactions and memory read
+  // ==========================================================================
+
+  assign sf_trk_backinv_valid = is_lookup && lookup_backinv;
+  assign sf_reg_backinv_event = sf_trk_backinv_valid;
+
+  always_comb begin
+    sf_trk_backinv         = '0;
+    sf_trk_backinv.trk_idx = trk_sf_int_idx;
+    sf_trk_backinv.line    = {decide_set_d[victim_way].tag, op_set};
+    sf_trk_backinv.set     = op_set;
+    sf_trk_backinv.way     = victim_way;
+    sf_trk_backinv.holders = victim_holders;
+    sf_trk_backinv.state   = decide_set_d[victim_way].state;
+    sf_trk_backinv.owner   = decide_set_d[victim_way].owner;
+  end
+
+  assign sf_scr_scrub_valid = is_probe && scrub_ok;
+  assign sf_scr_deferred    = is_probe && !scrub_ok;
+
+  always_comb begin
+    sf_scr_scrub         = '0;
+    sf_scr_scrub.trk_idx = trk_sf_int_idx;
+    sf_scr_scrub.set     = op_set;
+    sf_scr_scrub.query   = query_ways;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      sf_scr_scrub.tags[w]    = decide_set_d[w].tag;
+      sf_scr_scrub.holders[w] = query_ways[w] ? way_holders[w] : '0;
+    end
+  end
+
+  assign sf_fen_walk_ack = is_walk;
+
+  assign sf_mem_rd_valid = lookup_go && table_mem_read;
+
+  always_comb begin
+    sf_mem_rd         = '0;
+    sf_mem_rd.trk_idx = decide_op_d.trk_idx;
+    sf_mem_rd.line    = decide_op_d.line;
+  end
+
+endmodule
