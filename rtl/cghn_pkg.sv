@@ -327,6 +327,7 @@ package cghn_pkg;
     dec_result_e result;
     err_e        err;
     set_t        set;
+    logic        way_valid;
     way_t        way;
     tag_t        tag;
     snp_op_e     snp_op;

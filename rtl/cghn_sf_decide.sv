@@ -358,6 +358,7 @@ module cghn_sf_decide
     if (decide_op_d.kind == OP_LOOKUP) begin
       sf_trk_dec.result        = lookup_result;
       sf_trk_dec.err           = lookup_err;
+      sf_trk_dec.way_valid     = lookup_has_way;
       sf_trk_dec.way           = lookup_way;
       sf_trk_dec.owner_present = table_owner_present;
       sf_trk_dec.owner         = table_owner;

@@ -481,7 +481,7 @@ module cghn_trk_entry
       case (sf_trk_dec.result)
         DEC_GO: begin
           entry_d.phase          = PH_RUN;
-          entry_d.way_valid      = 1'b1;
+          entry_d.way_valid      = sf_trk_dec.way_valid;
           entry_d.way            = sf_trk_dec.way;
           entry_d.snp_op         = sf_trk_dec.snp_op;
           entry_d.targets        = sf_trk_dec.snp_targets;
