@@ -432,8 +432,17 @@ The following rules complete the table.
    was snooped as owner of a UQ line and answers I for a ReadShared leaves
    UQ(R) after the memory read.
 #. An RRESP error gives R error 9, and R's presence bit is removed.
-#. A request that must allocate an entry in a set whose every unpinned way is
-   poisoned gets error 10 and a syndrome naming the set.
+#. A request that must allocate an entry in a set whose every way is either
+   poisoned or in use by a poisoned line's transaction gets error 10 and a
+   syndrome naming the set. If a way that is not poisoned is in use by a live
+   transaction, the request waits for it instead.
+#. An SC line whose only holders are the requester (a stale bit) or fenced
+   clusters is served as INV for a read, so the requester gets UC.
+#. Outside fencing, an OW line that loses its owner becomes SC of the
+   remaining holders, or INV if none remain.
+#. Write data marked invalid from the recorded owner of a UQ line is dropped,
+   and the entry stays INV as the lookup wrote it, because the home cannot
+   tell whether the owner held the line clean.
 
 8.4 Allocation and back-invalidation
 ------------------------------------
