@@ -41,8 +41,8 @@ module cghn_mem_ar
   mem_req_t                             skid_head;
   // The queue occupancy counts are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(SKID_DEPTH+1)-1:0] skid_count;
-  logic      [ $clog2(TRK_DEPTH+1)-1:0] queue_count;
+  (* unused *)logic      [$clog2(SKID_DEPTH+1)-1:0] skid_count;
+  (* unused *)logic      [ $clog2(TRK_DEPTH+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // New read of this cycle

@@ -41,7 +41,7 @@ module cghn_mem_b
   logic                               head_pop;
   // Skid occupancy count not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [$clog2(SKID_DEPTH+1)-1:0] skid_count;
+  (* unused *)logic    [$clog2(SKID_DEPTH+1)-1:0] skid_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               event_q;
   logic                               synd_valid_q;

@@ -38,7 +38,7 @@ module cghn_mem_r
   r_beat_t                                 beat_in;
   // Skid occupancy count not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [$clog2(SKID_DEPTH+1)-1:0] skid_count;
+  (* unused *)logic         [$clog2(SKID_DEPTH+1)-1:0] skid_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                    head_pop;
   logic                                    beat_error;

@@ -49,9 +49,9 @@ module cghn_mem_w
   // The order FIFO holds one index per table entry and the spill is guarded
   // by the slot count, so neither refuses a push; the checker watches them.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [          WR_TABLE_DEPTH-1:0] aw_pick;
+  (* unused *)logic    [          WR_TABLE_DEPTH-1:0] aw_pick;
   logic                                   order_push_ready;
-  logic    [$clog2(WR_TABLE_DEPTH+1)-1:0] order_count;
+  (* unused *)logic    [$clog2(WR_TABLE_DEPTH+1)-1:0] order_count;
   logic                                   spill_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -101,7 +101,7 @@ module cghn_trk_admit
 
   // The wake picker waits on push_ready, so the occupancy is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(REPLAY_DEPTH+1)-1:0] replay_count;
+  (* unused *)logic        [$clog2(REPLAY_DEPTH+1)-1:0] replay_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cghn_rr_arb #(
