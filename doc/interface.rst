@@ -422,6 +422,9 @@ The following rules complete the table.
    last presence bit of an entry, writes INV. A poisoned entry is exempt.
    Clearing its last presence bit leaves it poisoned, so the poison survives
    a scrub clear or an Evict by the last sharer.
+#. CleanShared, CleanInvalid and MakeInvalid snoop the requester as well when
+   it is a holder, so a requester that owns the line dirty has its data
+   written to memory like any other owner.
 #. A CleanShared, CleanInvalid or MakeInvalid whose line has a memory write
    outstanding holds its Comp until that write's BRESP, and a BRESP error
    turns the Comp into error 9.

@@ -244,13 +244,15 @@ module cghn_sf_table
         end
       end
 
+      // Maintenance ops snoop the requester too, because it may hold the
+      // line dirty and memory must end up with the latest value.
       // CleanShared
       REQ_CLEAN_SHARED: begin
         if (poisoned) begin
           table_poison = 1'b1;
-        end else if (is_uq || (is_ow && !requester_owns)) begin
+        end else if (owner_present) begin
           table_snp_op        = SNP_CLEAN_SHARED;
-          table_snp_targets   = owner_target;
+          table_snp_targets   = owner_bit;
           table_data_expected = 1'b1;
           table_wb_write      = 1'b1;
           if (is_ow) begin
@@ -268,11 +270,11 @@ module cghn_sf_table
         end else if (table_hit) begin
           table_write       = 1'b1;
           table_new_entry   = invalid_entry;
-          table_snp_targets = others;
+          table_snp_targets = holders;
           if (owned) begin
             table_snp_op        = SNP_CLEAN_INVALID;
-            table_data_expected = !requester_owns;
-            table_wb_write      = !requester_owns;
+            table_data_expected = 1'b1;
+            table_wb_write      = 1'b1;
           end
         end
       end
@@ -282,7 +284,7 @@ module cghn_sf_table
         if (table_hit) begin
           table_write       = 1'b1;
           table_new_entry   = invalid_entry;
-          table_snp_targets = others;
+          table_snp_targets = holders;
         end
       end
 

@@ -534,12 +534,12 @@ module tb_cghn_sf;
             dec.result = DEC_ERROR;
             dec.err    = ERR_POISON;
           end
-          CLASS_UQ_OTHER, CLASS_OW_OTHER: begin
+          CLASS_UQ_OTHER, CLASS_OW_OTHER, CLASS_UQ_OWN, CLASS_OW_OWN: begin
             dec.snp_op = SNP_CLEAN_SHARED;
-            dec.snp_targets = owner_bit;
+            dec.snp_targets = bit_of(entry.owner) & holders;
             dec.data_expected = 1'b1;
             dec.wb_write = 1'b1;
-            if (entry_class == CLASS_OW_OTHER) begin
+            if (entry_class inside {CLASS_OW_OTHER, CLASS_OW_OWN}) begin
               write = 1'b1;
               new_entry = make_entry(SF_SC, tag, holders, '0);
             end
@@ -559,15 +559,15 @@ module tb_cghn_sf;
             write = 1'b1;
             new_entry = invalid_of(tag);
             dec.snp_op = SNP_INVALID;
-            dec.snp_targets = others;
+            dec.snp_targets = holders;
           end
           default: begin
             write = 1'b1;
             new_entry = invalid_of(tag);
             dec.snp_op = SNP_CLEAN_INVALID;
-            dec.snp_targets = others;
-            dec.data_expected = entry_class inside {CLASS_UQ_OTHER, CLASS_OW_OTHER};
-            dec.wb_write = dec.data_expected;
+            dec.snp_targets = holders;
+            dec.data_expected = 1'b1;
+            dec.wb_write = 1'b1;
           end
         endcase
       end
@@ -577,7 +577,7 @@ module tb_cghn_sf;
           write = 1'b1;
           new_entry = invalid_of(tag);
           dec.snp_op = SNP_INVALID;
-          dec.snp_targets = others;
+          dec.snp_targets = holders;
         end
       end
     endcase
