@@ -1,0 +1,234 @@
+.. ============================================================================
+.. test_plan.rst : top-level testbench, checks, tests and cover points
+.. ============================================================================
+
+========================================
+Congaree-HN Coherent Home Node: Test Plan
+========================================
+
+1 Testbench
+===========
+
+The top-level testbench ``tb_cghn_top`` places ``cghn_top`` among
+behavioural models of its neighbours: one cluster model per cluster port, an
+AXI4 slave memory, an APB requester and a checker. Every expected value comes
+from the interface specification through a transaction-level reference
+model, never from the design. The file list is ``dv/tb/tb_cghn_top.f``, and
+the tests are listed in ``dv/tests/top.list``.
+
+The parts of the testbench are listed below.
+
+=========================  ==========================================================
+Part                       Function
+=========================  ==========================================================
+``cghn_cluster``           MOESI cache of one cluster, with a write-back buffer,
+                           credits, transaction IDs, snoop answers and fault knobs
+``cghn_cluster_model``     port wrapper that steps one cluster model every cycle
+``cghn_axi_mem``           sparse memory with random latency, backpressure on every
+                           channel, out-of-order completion and injected errors
+``cghn_apb_driver``        APB requester with read and write tasks
+``cghn_ref_model``         last written value of every line, what each cluster
+                           holds, poison and tracker index bookkeeping
+``cghn_tb_checker``        per-cycle invariants, reset checks and cover points
+``cghn_tests.svh``         the tests, selected by ``+test``
+=========================  ==========================================================
+
+A test is chosen with ``+test=NAME`` and seeded with ``+seed=N``. Each
+process of the testbench seeds its own random sequence from the seed, so one
+seed gives one run. A run that passes prints ``TEST PASSED``. The first check
+that fails prints ``TEST FAILED`` and ends the run with an error. A watchdog
+ends a run that passes ``+watchdog=CYCLES`` cycles (400,000 by default).
+
+1.1 Cluster model
+-----------------
+
+The cluster model holds lines of a shared address pool in the states I, S, E,
+M and O. Random traffic loads and stores lines of the pool. A load of a line
+held S, E, M or O is compared with the last written value. A store needs E
+or M and writes new random data, which becomes the line's last written value.
+A store to a line held S or O sends Upgrade, and a store to a line not held
+sends ReadUnique. Clean lines are dropped silently at a programmable share
+or with Evict, and dirty lines leave by WriteBackFull. Maintenance requests
+are sent for held and unheld lines.
+
+The model grants its downstream credits after it sees ``coh_ack`` high, up to
+15 on each channel, and returns each credit with a programmable chance per
+cycle. It sends upstream only with a credit and stops counting when
+``coh_ack`` falls. Snoops are answered in order after a programmable delay,
+from the cache, the write-back buffer, or as I while a read waits for its
+data.
+
+The fault knobs are listed below.
+
+=====================  ==============================================================
+Knob                   Effect
+=====================  ==============================================================
+``FAULT_PARITY``       REQ header with the parity bit inverted
+``FAULT_OPCODE``       REQ opcode 8 to 15
+``FAULT_OFFSET``       address bits 5:0 not zero
+``FAULT_QUARTER``      address bits 7:6 of another instance
+``FAULT_NO_CREDIT``    REQ sent while the cluster holds no REQ credit
+``FAULT_DUP_ID``       REQ with the ID of a live transaction of the same cluster
+``FAULT_ILLEGAL_WB``   write-back of a line held S, sent with dirty data
+``FAULT_ILLEGAL_REQ``  ReadShared, ReadUnique or Evict from the owner of an OW line
+``wrong_snoop_pct``    a snoop response that breaks the snoop table, then the right one
+``missing_snoop_pct``  a snoop that is never answered
+``silent``             no flit and no credit leaves the cluster
+=====================  ==============================================================
+
+1.2 Memory model
+----------------
+
+The memory model accepts reads and writes of one line each. Read data is
+taken from the memory content when the read address is accepted, and a write
+updates the content when both data beats are in. Latency is drawn per burst
+between two limits, or fixed at 40 cycles for the throughput measurement.
+Ready on AR, AW and W and valid on R and B are drawn per cycle. Read bursts
+are returned whole, in any order across IDs and in order within one ID.
+Write responses come in any order. A block reset abandons every burst and
+keeps the content.
+
+2 Checks
+========
+
+The checks below run in every test. Each failure names the cluster, the line
+and the values seen.
+
+======================================================================  ==============
+Check                                                                   Section
+======================================================================  ==============
+Header parity of every SNP, RSP and DAT flit                            5.2
+No SNP, RSP or DAT flit to a cluster without a downstream credit        5.3
+Upstream credits only after the cycle ``coh_ack`` rises, at most 4      5.3
+Response type and granted state allowed for the request                 6.1, 8.2
+Comp for Upgrade only while the requester holds S (UC) or O (UD)        8.2
+Error codes of injected faults, and no other error unless poison or
+memory errors allow it                                                  9.1, 9.2
+CompData and every load carry the last written value of the line       6.3
+Single writer or many readers, at most one O, at every cycle            8.1
+A cluster granted UC or UD is the only holder                           8.1
+No copy held from before a CleanInvalid or MakeInvalid at its Comp      6.5
+Memory holds the last written value at the Comp of CleanShared and
+CleanInvalid, and at the end for every line no cache holds dirty        6.5
+No tracker index in a response or snoop while a cluster owes CompAck
+or write data for it                                                    6.2
+No response for an ID that is not live; error 5 only for a duplicate    6.2
+Poisoned lines answer error 8 until MakeInvalid                         9.4
+No ``coh_ack`` or credit before the init walk, none for a cluster
+whose ``coh_req`` stayed high through reset                             10
+AXI bursts of two beats, full strobes, line of this instance            12
+AXI valid and payload stable until ready                                12
+No AR or AW to a line whose write waits for BRESP, at most 8 writes     12
+No AXI request before the first cluster request after reset             10
+Dirty data of a non-owner never reaches memory                          8.3
+Control outputs known after reset                                       10
+======================================================================  ==============
+
+3 Tests
+=======
+
+The tests are listed below with the section of the interface specification
+that each covers. The outcome table tests are named ``table_`` followed by
+the request and the snoop filter state.
+
+=========================  ==================================================  =============
+Test                       Covers                                              Section
+=========================  ==================================================  =============
+``smoke_read_miss``        one ReadShared miss end to end                      6.3, 8.2
+``write_back``             write-back of a stored line, write-back crossing a  6.4, 11
+                           snoop with its data marked invalid
+``miss_latency``           cycles from REQ to ``hn_axi_arvalid`` on an idle    14
+                           block, at most 6
+``ingress_errors``         every ingress error, its syndrome entry, and no     9.1, 13.1
+                           change to the snoop filter
+``dup_id_full_load``       a duplicate ID while the tracker is full            6.2, 11
+``axi_backpressure``       random traffic with AXI backpressure and latency    12
+``credit_backpressure``    random traffic with one or two downstream credits   5.3
+``join_leave``             leave and join again in mid-traffic                 10
+``reset_mid_traffic``      block reset in mid-traffic, APB access in the       10
+                           first cycle after reset, a request in the first
+                           cycle after the first credit
+``random_mix``             six clusters, random reads and writes with sharing, 8, 11
+                           silent drops and the scrubber
+``silent_cluster``         a cluster goes silent, is fenced within 4,096       9.3, 9.4
+                           cycles, the others finish, and it joins again
+``registers``              reset values, unlisted offsets, read-back, init     13
+                           status and coherency state
+``table_rs_*``             ReadShared in INV, SC, UQ dirty, clean, miss, OW    8.2
+``table_ru_*``             ReadUnique in the same states                       8.2
+``table_up_*``             Upgrade in SC, OW as owner and as sharer, and       8.2, 11
+                           crossing another Upgrade
+``table_wb_*``             WriteBackFull in INV, UQ, OW and from a sharer      8.2, 8.3
+``table_ev_*``             Evict in INV, SC, UQ and OW                         8.2
+``table_cs_*``             CleanShared in INV, SC, UQ and OW                   8.2
+``table_ci_*``             CleanInvalid in INV, SC, UQ and OW                  8.2
+``table_mi_*``             MakeInvalid in INV, SC, UQ and OW                   8.2
+``table_*_ow_owner``       CleanShared, CleanInvalid and MakeInvalid from the  8.2
+                           owner of an OW line
+``table_illegal_owner``    ReadShared, ReadUnique and Evict from the OW owner  8.3
+``scrub_stale``            stale bits of dropped lines found by SnpQuery and   1, 8.3
+                           cleared, and not snooped again
+``scrub_crossing``         scrub queries meeting requests of the same line     11
+``sf_victim``              a set with twice as many lines as ways, victims     8.4, 11
+                           with live transactions on the set
+``fence_dirty_lines``      a cluster fenced while it owns dirty lines, error   9.4
+                           8 until MakeInvalid
+``throughput``             six clusters, 40-cycle memory, at least 0.425       14
+                           lines per cycle
+``case_*``                 the directed cases of the protocol model            8.3, 9.4
+=========================  ==================================================  =============
+
+The plusargs below help to debug a failing run and are not used by the test
+list.
+
+=======================  =====================================================================
+Plusarg                  Effect
+=======================  =====================================================================
+``+trace_line=HEX``      prints every request, snoop, response and memory access of one line
+``+keep_going``          reports up to 20 failed checks before the run ends
+``+owner_cmo=0``         random traffic sends no maintenance request from an O line
+``+mem_latency=N``       fixes the memory latency at N cycles
+=======================  =====================================================================
+
+4 Cover points
+==============
+
+The checker samples one cover group, ``cg_events``, with an event of the
+cluster models per bin, and holds cover properties on the ports. Every run
+also prints each event count. The cover points are listed below.
+
+================================  ==============================================================
+Cover point                       Meaning
+================================  ==============================================================
+``EV_READ_SHARED_SC``, ``_UC``    ReadShared granted SC or UC
+``EV_READ_UNIQUE_UC``, ``_UD``    ReadUnique granted UC or UD
+``EV_UPGRADE_COMP_UC``, ``_UD``   Upgrade answered by Comp UC or UD
+``EV_UPGRADE_AS_READ_UNIQUE``     Upgrade answered by CompData
+``EV_WB_DIRTY``                   write-back data sent dirty
+``EV_WB_CLEAN``                   write-back data sent clean after a snoop
+``EV_WB_INVALID``                 write-back data sent invalid after a snoop took the line
+``EV_WB_SNOOPED``                 snoop answered from the write-back buffer
+``EV_EVICT``                      Evict sent
+``EV_SILENT_DROP``                clean line dropped silently
+``EV_CLEAN_SHARED``               CleanShared completed
+``EV_CLEAN_INVALID``              CleanInvalid completed
+``EV_MAKE_INVALID``               MakeInvalid completed
+``EV_SNP_*``                      each snoop type received
+``EV_SNP_MISS``                   snoop of a line not held (stale presence bit)
+``EV_SNP_DIRTY_DATA``             snoop answered with dirty data
+``EV_SNP_CLEAN_DATA``             snoop answered with clean data
+``EV_SNP_PENDING_READ``           snoop of a line whose read waits for data
+``EV_SNP_QUERY_CROSSING``         scrub query of a line with a request outstanding
+``EV_BACK_INVALIDATION``          SnpCleanInvalid of a line no cluster requested
+``EV_ERR_*``                      each error code received
+``EV_FENCE``                      cluster fenced
+``EV_LEAVE``, ``EV_JOIN``         cluster left or joined
+``EV_CREDIT_STALL``               request held back for want of a REQ credit
+``cover_all_joined``              every cluster coherent at once
+``cover_snoop_multicast``         snoops to several clusters in one cycle
+``cover_dat_all_clusters``        DAT beats to more than two clusters in one cycle
+``cover_axi_read_write``          AR and AW valid in one cycle
+``cover_axi_rready_low``          the home holds R back
+``cover_ack_drop``                ``coh_ack`` falls
+``cover_irq``                     the interrupt rises
+================================  ==============================================================

@@ -1,0 +1,1180 @@
+// ============================================================================
+// cghn_cluster.sv : behavioural MOESI cluster with misbehaviour knobs
+// ============================================================================
+
+package cghn_cluster_pkg;
+
+  import cghn_pkg::*;
+  import cghn_tb_pkg::*;
+  import cghn_ref_pkg::*;
+
+  // Link state of a cluster towards the home
+  typedef enum int {
+    LINK_OFF,
+    LINK_JOINING,
+    LINK_ON,
+    LINK_DRAIN,
+    LINK_LEAVING,
+    LINK_STALE
+  } link_e;
+
+  class cghn_txn;
+    int         txid;
+    int         ticket;
+    logic [3:0] op;
+    line_key_t  line;
+    longint     issued;
+    bit         store_after;
+    err_e       expect_err;
+    bit         beat0_seen;
+    data_t      beat0_data;
+    trk_t       trk_idx;
+    grant_e     grant;
+    cl_state_e  state_at_issue;
+  endclass
+
+  typedef struct {
+    req_flit_t flit;
+    bit        no_credit;
+    int        ticket;
+  } req_item_t;
+
+  typedef struct {
+    srsp_flit_t flit;
+    bit         is_ack;
+  } srsp_item_t;
+
+  typedef struct {
+    wdat_flit_t flit;
+    bit         wb_last;
+  } wdat_item_t;
+
+  typedef struct {
+    snp_flit_t flit;
+    longint    due;
+  } snoop_item_t;
+
+  class cghn_cluster;
+
+    int id;
+    cghn_ref_model rm;
+
+    // ========================================================================
+    // Knobs
+    // ========================================================================
+
+    // Downstream credits granted at join, and the chance per cycle that an
+    // owed credit is returned
+    int unsigned snp_credits      = 8;
+    int unsigned rsp_credits      = 8;
+    int unsigned dat_credits      = 8;
+    int unsigned credit_pct       = 100;
+
+    // Cycles before a snoop is answered
+    int unsigned snoop_delay_min  = 0;
+    int unsigned snoop_delay_max  = 2;
+
+    // Random traffic
+    bit          random_on;
+    int unsigned ops_left;
+    int unsigned issue_pct        = 30;
+    int unsigned store_pct        = 35;
+    int unsigned evict_pct        = 12;
+    int unsigned cmo_pct          = 3;
+    bit          make_invalid_on  = 1'b0;
+    bit          owner_cmo_on     = 1'b1;
+    int unsigned silent_drop_pct  = 30;
+    int unsigned max_outstanding  = 8;
+    int unsigned cache_lines      = 8;
+    line_key_t   pool[$];
+
+    // Misbehaviour
+    bit          silent;
+    bit          silent_after_read;
+    int unsigned missing_snoop_pct;
+    int unsigned wrong_snoop_pct;
+    bit          keep_req_in_reset;
+
+    // ========================================================================
+    // Port values
+    // ========================================================================
+
+    // Inputs, sampled at the clock edge
+    bit          in_rst_n;
+    bit          in_coh_ack;
+    bit          in_req_credit;
+    bit          in_srsp_credit;
+    bit          in_wdat_credit;
+    bit          in_snp_valid;
+    snp_flit_t   in_snp_flit;
+    bit          in_rsp_valid;
+    rsp_flit_t   in_rsp_flit;
+    bit          in_dat_valid;
+    dat_flit_t   in_dat_flit;
+
+    // Outputs for the next cycle
+    bit          coh_req;
+    bit          req_valid;
+    req_flit_t   req_flit;
+    bit          srsp_valid;
+    srsp_flit_t  srsp_flit;
+    bit          wdat_valid;
+    wdat_flit_t  wdat_flit;
+    bit          snp_credit;
+    bit          rsp_credit;
+    bit          dat_credit;
+
+    // ========================================================================
+    // State
+    // ========================================================================
+
+    link_e       link;
+    bit          prev_ack;
+    longint      ack_fall_cycle = -1000;
+    int          low_cycles;
+    bit          in_reset;
+
+    cl_state_e   cache_state[line_key_t];
+    line_data_t  cache_data [line_key_t];
+    cl_state_e   wbb_state  [line_key_t];
+    line_data_t  wbb_data   [line_key_t];
+    bit          wbb_illegal[line_key_t];
+
+    cghn_txn     txns[int];
+    int          busy[line_key_t];
+    int          dup_owed[int];
+    result_t     results[int];
+    int          next_ticket;
+
+    req_item_t   req_q[$];
+    srsp_item_t  srsp_q[$];
+    wdat_item_t  wdat_q[$];
+    snoop_item_t snoops[$];
+
+    // Upstream credits held, downstream credits usable by the home
+    int          req_count;
+    int          srsp_count;
+    int          wdat_count;
+    int          snp_avail;
+    int          rsp_avail;
+    int          dat_avail;
+    int          snp_owed;
+    int          rsp_owed;
+    int          dat_owed;
+
+    // Statistics
+    longint      join_cycle;
+    longint      fence_cycle;
+    int          fences;
+    int          snoops_seen;
+    snp_op_e     last_snoop[line_key_t];
+    int          lines_read;
+    int          lines_written_back;
+    int          errors_seen[16];
+    longint      last_req_sent;
+
+    function new(int cluster);
+      id = cluster;
+      rm = ref_model();
+      link = LINK_OFF;
+      fence_cycle = -1;
+      last_req_sent = -1;
+    endfunction
+
+    // ========================================================================
+    // Test controls
+    // ========================================================================
+
+    function void coh_join();
+      if (link != LINK_OFF) rm.fail($sformatf("cluster %0d: join in link state %s", id, link.name()));
+      if (cache_state.size() != 0) rm.fail($sformatf("cluster %0d: join with lines held", id));
+      link = LINK_JOINING;
+    endfunction
+
+    // Write back dirty lines, drop clean ones, then lower coh_req
+    function void coh_leave();
+      random_on = 1'b0;
+      if (link == LINK_ON) link = LINK_DRAIN;
+    endfunction
+
+    // Drop coh_req that stayed high through a block reset
+    function void drop_stale();
+      coh_req = 1'b0;
+      link = LINK_OFF;
+    endfunction
+
+    function void start_random(int unsigned ops);
+      ops_left  = ops;
+      random_on = 1'b1;
+    endfunction
+
+    function bit joined();
+      return link == LINK_ON && in_coh_ack;
+    endfunction
+
+    function bit idle();
+      return txns.size() == 0 && dup_owed.size() == 0 && wbb_state.size() == 0 && req_q.size() == 0 &&
+          srsp_q.size() == 0 && wdat_q.size() == 0 && snoops.size() == 0 &&
+          (!random_on || ops_left == 0);
+    endfunction
+
+    function bit done(int ticket);
+      return results.exists(ticket) && results[ticket].kind != END_NONE;
+    endfunction
+
+    function cl_state_e state_of(line_key_t line);
+      if (wbb_state.exists(line)) return wbb_state[line];
+      if (cache_state.exists(line)) return cache_state[line];
+      return CL_I;
+    endfunction
+
+    function int held_lines();
+      return cache_state.size();
+    endfunction
+
+    // ========================================================================
+    // Requests
+    // ========================================================================
+
+    function int free_txid();
+      int start;
+      start = $urandom_range(63);
+      for (int i = 0; i < 64; i++) begin
+        if (!txns.exists((start + i) % 64) && !dup_owed.exists((start + i) % 64)) begin
+          return (start + i) % 64;
+        end
+      end
+      return -1;
+    endfunction
+
+    // Queue a request. A faulty request changes nothing in the cache; a
+    // duplicate reuses the ID of the transaction named by dup_ticket.
+    function int request(logic [3:0] op, line_key_t line, bit store_after = 1'b0,
+                         fault_e fault = FAULT_NONE, int dup_ticket = -1);
+      cghn_txn txn;
+      req_item_t item;
+      int txid;
+      int ticket;
+
+      ticket = next_ticket++;
+      results[ticket] = '{txid: -1, kind: END_NONE, grant: GRANT_I, err: ERR_NONE,
+                          issued: cycle, ended: 0};
+
+      // Duplicate of a live transaction, answered by error 5 at any time
+      if (fault == FAULT_DUP_ID) begin
+        txid = -1;
+        foreach (txns[i]) if (txns[i].ticket == dup_ticket) txid = i;
+        if (txid < 0) rm.fail($sformatf("cluster %0d: no live transaction to duplicate", id));
+        if (!dup_owed.exists(txid)) dup_owed[txid] = 0;
+        dup_owed[txid]++;
+        results[ticket].kind = END_ERROR;
+        results[ticket].err = ERR_DUP_ID;
+      end else begin
+        txid = free_txid();
+        if (txid < 0) rm.fail($sformatf("cluster %0d: no free transaction ID", id));
+        txn = new();
+        txn.txid           = txid;
+        txn.ticket         = ticket;
+        txn.op             = op;
+        txn.line           = line;
+        txn.issued         = cycle;
+        txn.store_after    = store_after;
+        txn.state_at_issue = state_of(line);
+        case (fault)
+          FAULT_PARITY:    txn.expect_err = ERR_PARITY;
+          FAULT_OPCODE:    txn.expect_err = ERR_OPCODE;
+          FAULT_OFFSET:    txn.expect_err = ERR_FIELD;
+          FAULT_QUARTER:   txn.expect_err = ERR_QUARTER;
+          FAULT_NO_CREDIT: txn.expect_err = ERR_NO_CREDIT;
+          FAULT_ILLEGAL_REQ: txn.expect_err = ERR_ILLEGAL;
+          default:         txn.expect_err = ERR_NONE;
+        endcase
+        txns[txid] = txn;
+
+        if (txn.expect_err == ERR_NONE) begin
+          if (busy.exists(line)) begin
+            rm.fail($sformatf("cluster %0d: request for busy line %h", id, line));
+          end
+          busy[line] = txid;
+          if (!rm.pending.exists(line)) rm.pending[line] = 0;
+          rm.pending[line]++;
+          start_request(txn, fault);
+        end
+      end
+
+      results[ticket].txid = txid;
+      trace(line, $sformatf("cluster %0d issues op %0d id %0d fault %s in state %s", id, op, txid,
+                            fault.name(), state_name(state_of(line))));
+      item.flit.op     = req_op_e'(op);
+      item.flit.txn_id = txid_t'(txid);
+      item.flit.addr   = line_addr(line);
+      item.flit        = req_with_parity(item.flit);
+      item.no_credit   = fault == FAULT_NO_CREDIT;
+      item.ticket      = ticket;
+      case (fault)
+        FAULT_PARITY:  item.flit.parity = ~item.flit.parity;
+        FAULT_OFFSET: begin
+          item.flit.addr[OFFSET_W-1:0] = 6'(1 + $urandom_range(62));
+          item.flit = req_with_parity(item.flit);
+        end
+        FAULT_QUARTER: begin
+          item.flit.addr[IL_LSB+:IL_W] = strap + inst_t'(1 + $urandom_range(2));
+          item.flit = req_with_parity(item.flit);
+        end
+        default: ;
+      endcase
+      req_q.push_back(item);
+      return ticket;
+    endfunction
+
+    // Cache side of a request at issue
+    function void start_request(cghn_txn txn, fault_e fault);
+      line_key_t line;
+      line = txn.line;
+      case (txn.op)
+        REQ_WRITE_BACK: begin
+          if (fault == FAULT_ILLEGAL_WB) begin
+            wbb_state[line]   = state_of(line);
+            wbb_data[line]    = illegal_data();
+            wbb_illegal[line] = 1'b1;
+          end else begin
+            if (!(state_of(line) inside {CL_M, CL_O})) begin
+              rm.fail($sformatf("cluster %0d: write-back of line %h in state %s", id, line,
+                                state_name(state_of(line))));
+            end
+            wbb_state[line] = cache_state[line];
+            wbb_data[line]  = cache_data[line];
+          end
+          cache_state.delete(line);
+          cache_data.delete(line);
+        end
+        REQ_EVICT: begin
+          if (state_of(line) inside {CL_M, CL_O}) begin
+            rm.fail($sformatf("cluster %0d: evict of dirty line %h", id, line));
+          end
+          drop(line);
+          cover_event(EV_EVICT);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function int read_shared(line_key_t line);
+      return request(REQ_READ_SHARED, line);
+    endfunction
+
+    function int read_unique(line_key_t line, bit store_after = 1'b1);
+      return request(REQ_READ_UNIQUE, line, store_after);
+    endfunction
+
+    function int upgrade(line_key_t line, bit store_after = 1'b1);
+      return request(REQ_UPGRADE, line, store_after);
+    endfunction
+
+    function int write_back(line_key_t line);
+      return request(REQ_WRITE_BACK, line);
+    endfunction
+
+    function int evict(line_key_t line);
+      return request(REQ_EVICT, line);
+    endfunction
+
+    // Write new data to a line held E or M
+    function void store(line_key_t line);
+      line_data_t data;
+      if (!(state_of(line) inside {CL_E, CL_M}) || wbb_state.exists(line)) begin
+        rm.fail($sformatf("cluster %0d: store to line %h in state %s", id, line,
+                          state_name(state_of(line))));
+      end
+      data = random_data();
+      trace(line, $sformatf("cluster %0d stores %h", id, data[BEATS*DATA_W-1-:32]));
+      cache_state[line] = CL_M;
+      cache_data[line]  = data;
+      rm.set_hold(id, line, CL_M);
+      rm.store(id, line, data);
+    endfunction
+
+    function void load(line_key_t line);
+      rm.check_data(id, line, cache_data[line], $sformatf("load in state %s",
+                                                           state_name(cache_state[line])));
+    endfunction
+
+    function void drop(line_key_t line);
+      trace(line, $sformatf("cluster %0d drops the line", id));
+      cache_state.delete(line);
+      cache_data.delete(line);
+      rm.set_hold(id, line, CL_I);
+    endfunction
+
+    // Clean lines go silently or with Evict, dirty ones are written back
+    function void evict_line(line_key_t line);
+      case (state_of(line))
+        CL_S, CL_E: begin
+          if ($urandom_range(99) < silent_drop_pct) begin
+            drop(line);
+            cover_event(EV_SILENT_DROP);
+          end else begin
+            void'(evict(line));
+          end
+        end
+        CL_M, CL_O: void'(write_back(line));
+        default: ;
+      endcase
+    endfunction
+
+    // ========================================================================
+    // Random traffic
+    // ========================================================================
+
+    function void random_op();
+      line_key_t line;
+      int roll;
+
+      if (!random_on || ops_left == 0 || pool.size() == 0) return;
+      if (txns.size() >= max_outstanding) return;
+      if ($urandom_range(99) >= issue_pct) return;
+
+      line = pool[$urandom_range(pool.size() - 1)];
+      if (busy.exists(line) || wbb_state.exists(line)) return;
+      ops_left--;
+      roll = $urandom_range(99);
+
+      case (state_of(line))
+        CL_I: begin
+          if (held_lines() >= cache_lines) begin
+            evict_some();
+          end else if (roll < cmo_pct) begin
+            random_cmo(line);
+          end else if (roll < cmo_pct + store_pct) begin
+            void'(read_unique(line));
+          end else begin
+            void'(read_shared(line));
+          end
+        end
+        CL_S: begin
+          if (roll < store_pct) void'(upgrade(line));
+          else if (roll < store_pct + evict_pct) evict_line(line);
+          else if (roll < store_pct + evict_pct + cmo_pct) begin
+            // The home takes the requester's bit on a clean line as stale
+            drop(line);
+            random_cmo(line);
+          end else load(line);
+        end
+        CL_E: begin
+          if (roll < store_pct) store(line);
+          else if (roll < store_pct + evict_pct) evict_line(line);
+          else load(line);
+        end
+        CL_M: begin
+          if (roll < store_pct) store(line);
+          else if (roll < store_pct + evict_pct) evict_line(line);
+          else load(line);
+        end
+        CL_O: begin
+          if (roll < store_pct) void'(upgrade(line));
+          else if (roll < store_pct + evict_pct) evict_line(line);
+          else if (roll < store_pct + evict_pct + cmo_pct && owner_cmo_on) random_cmo(line);
+          else load(line);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void random_cmo(line_key_t line);
+      int roll;
+      roll = $urandom_range(make_invalid_on ? 2 : 1);
+      case (roll)
+        0:       void'(request(REQ_CLEAN_SHARED, line));
+        1:       void'(request(REQ_CLEAN_INVALID, line));
+        default: void'(request(REQ_MAKE_INVALID, line));
+      endcase
+    endfunction
+
+    function void evict_some();
+      line_key_t lines[$];
+      foreach (cache_state[line]) if (!busy.exists(line)) lines.push_back(line);
+      if (lines.size() != 0) evict_line(lines[$urandom_range(lines.size() - 1)]);
+    endfunction
+
+    // ========================================================================
+    // Responses
+    // ========================================================================
+
+    function void finish(cghn_txn txn, end_kind_e kind, grant_e grant, err_e err);
+      trace(txn.line, $sformatf("cluster %0d op %0d id %0d ends %s grant %s err %0d", id, txn.op,
+                                txn.txid, kind.name(), grant.name(), err));
+      results[txn.ticket].kind  = kind;
+      results[txn.ticket].grant = grant;
+      results[txn.ticket].err   = err;
+      results[txn.ticket].ended = cycle;
+      if (txn.expect_err == ERR_NONE) begin
+        busy.delete(txn.line);
+        rm.pending[txn.line]--;
+      end
+      txns.delete(txn.txid);
+    endfunction
+
+    function void queue_ack(trk_t trk_idx);
+      srsp_item_t item;
+      item.flit.op      = SRSP_COMP_ACK;
+      item.flit.trk_idx = trk_idx;
+      item.flit.way     = '0;
+      item.flit.state   = CL_I;
+      item.flit         = srsp_with_parity(item.flit);
+      item.is_ack       = 1'b1;
+      srsp_q.push_back(item);
+      rm.trk_claim(id, trk_idx, "CompAck");
+    endfunction
+
+    // Both beats of CompData are in
+    function void read_done(cghn_txn txn, line_data_t data);
+      cl_state_e state;
+      line_key_t line;
+      line = txn.line;
+
+      case (txn.op)
+        REQ_READ_SHARED: begin
+          if (!(txn.grant inside {GRANT_SC, GRANT_UC})) bad_grant(txn, "CompData");
+          cover_event(txn.grant == GRANT_SC ? EV_READ_SHARED_SC : EV_READ_SHARED_UC);
+        end
+        REQ_READ_UNIQUE: begin
+          if (!(txn.grant inside {GRANT_UC, GRANT_UD})) bad_grant(txn, "CompData");
+          cover_event(txn.grant == GRANT_UC ? EV_READ_UNIQUE_UC : EV_READ_UNIQUE_UD);
+        end
+        REQ_UPGRADE: begin
+          if (!(txn.grant inside {GRANT_UC, GRANT_UD})) bad_grant(txn, "CompData");
+          cover_event(EV_UPGRADE_AS_READ_UNIQUE);
+        end
+        default: begin
+          rm.fail($sformatf("cluster %0d: CompData for op %0d", id, txn.op));
+        end
+      endcase
+
+      rm.check_not_poisoned(id, txn.op, line, txn.issued);
+      rm.check_data(id, line, data, $sformatf("CompData for op %0d", txn.op));
+      lines_read++;
+
+      case (txn.grant)
+        GRANT_SC: state = CL_S;
+        GRANT_UC: state = CL_E;
+        default:  state = CL_M;
+      endcase
+      cache_state[line] = state;
+      cache_data[line]  = data;
+      rm.set_hold(id, line, state);
+      if (state != CL_S) rm.check_sole(id, line, txn.grant.name());
+
+      queue_ack(txn.trk_idx);
+      if (silent_after_read) silent = 1'b1;
+      finish(txn, END_DATA, txn.grant, ERR_NONE);
+      if (txn.store_after && state != CL_S) store(line);
+    endfunction
+
+    function void bad_grant(cghn_txn txn, string what);
+      rm.fail($sformatf("cluster %0d: %s with grant %s for op %0d line %h", id, what,
+                        txn.grant.name(), txn.op, txn.line));
+    endfunction
+
+    function void take_dat(dat_flit_t flit);
+      cghn_txn txn;
+      if (!txns.exists(int'(flit.txn_id))) begin
+        rm.fail($sformatf("cluster %0d: DAT for transaction ID %0d that is not live", id,
+                          flit.txn_id));
+        return;
+      end
+      txn = txns[int'(flit.txn_id)];
+      if (!txn.beat0_seen) begin
+        if (flit.beat != 1'b0) rm.fail($sformatf("cluster %0d: DAT beat 1 first", id));
+        rm.trk_check(id, flit.trk_idx, "DAT");
+        txn.beat0_seen = 1'b1;
+        txn.beat0_data = flit.data;
+        txn.trk_idx    = flit.trk_idx;
+        txn.grant      = flit.grant;
+      end else begin
+        if (flit.beat != 1'b1 || flit.trk_idx != txn.trk_idx || flit.grant != txn.grant) begin
+          rm.fail($sformatf("cluster %0d: DAT beat 1 does not match beat 0", id));
+        end
+        read_done(txn, {flit.data, txn.beat0_data});
+      end
+    endfunction
+
+    function void take_rsp(rsp_flit_t flit);
+      cghn_txn txn;
+      if (flit.op == RSP_ERROR && flit.err == ERR_DUP_ID && dup_owed.exists(int'(flit.txn_id))) begin
+        if (--dup_owed[int'(flit.txn_id)] == 0) dup_owed.delete(int'(flit.txn_id));
+        errors_seen[ERR_DUP_ID]++;
+        cover_event(EV_ERR_DUP_ID);
+        return;
+      end
+      if (!txns.exists(int'(flit.txn_id))) begin
+        rm.fail($sformatf("cluster %0d: RSP op %0d err %0d for transaction ID %0d that is not live",
+                          id, flit.op, flit.err, flit.txn_id));
+        return;
+      end
+      txn = txns[int'(flit.txn_id)];
+      if (flit.op != RSP_ERROR && flit.err != ERR_NONE) begin
+        rm.fail($sformatf("cluster %0d: RSP op %0d carries error code %0d", id, flit.op, flit.err));
+      end
+
+      case (flit.op)
+        RSP_ERROR: take_error(txn, flit.err);
+        RSP_COMP: begin
+          if (txn.expect_err != ERR_NONE) served_faulty(txn);
+          else take_comp(txn, flit);
+        end
+        RSP_WR_GRANT: begin
+          if (txn.expect_err != ERR_NONE) served_faulty(txn);
+          else take_grant(txn, flit);
+        end
+        default: rm.fail($sformatf("cluster %0d: RSP op %0d", id, flit.op));
+      endcase
+    endfunction
+
+    function void served_faulty(cghn_txn txn);
+      rm.fail($sformatf("cluster %0d: request ID %0d expecting error %0d was served", id, txn.txid,
+                        txn.expect_err));
+    endfunction
+
+    function void take_comp(cghn_txn txn, rsp_flit_t flit);
+      line_key_t line;
+      cl_state_e state;
+      line = txn.line;
+      rm.check_not_poisoned(id, txn.op, line, txn.issued);
+
+      case (txn.op)
+        REQ_UPGRADE: begin
+          state = state_of(line);
+          if (!((state == CL_S && flit.grant == GRANT_UC) ||
+                (state == CL_O && flit.grant == GRANT_UD))) begin
+            rm.fail($sformatf("cluster %0d: Comp %s for Upgrade of line %h held %s", id,
+                              flit.grant.name(), line, state_name(state)));
+          end
+          rm.trk_check(id, flit.trk_idx, "Comp");
+          state = flit.grant == GRANT_UD ? CL_M : CL_E;
+          cache_state[line] = state;
+          rm.set_hold(id, line, state);
+          rm.check_sole(id, line, flit.grant.name());
+          cover_event(flit.grant == GRANT_UD ? EV_UPGRADE_COMP_UD : EV_UPGRADE_COMP_UC);
+          queue_ack(flit.trk_idx);
+          if (silent_after_read) silent = 1'b1;
+          finish(txn, END_COMP, flit.grant, ERR_NONE);
+          if (txn.store_after) store(line);
+        end
+        REQ_EVICT: finish(txn, END_COMP, flit.grant, ERR_NONE);
+        REQ_CLEAN_SHARED: begin
+          rm.check_mem_current(id, line, txn.issued, "CleanShared");
+          cover_event(EV_CLEAN_SHARED);
+          finish(txn, END_COMP, flit.grant, ERR_NONE);
+        end
+        REQ_CLEAN_INVALID: begin
+          rm.check_mem_current(id, line, txn.issued, "CleanInvalid");
+          rm.check_gone(id, line, txn.issued, "CleanInvalid");
+          cover_event(EV_CLEAN_INVALID);
+          finish(txn, END_COMP, flit.grant, ERR_NONE);
+        end
+        REQ_MAKE_INVALID: begin
+          rm.check_gone(id, line, txn.issued, "MakeInvalid");
+          rm.make_invalid_done(line);
+          cover_event(EV_MAKE_INVALID);
+          finish(txn, END_COMP, flit.grant, ERR_NONE);
+        end
+        default: begin
+          rm.fail($sformatf("cluster %0d: Comp for op %0d line %h", id, txn.op, line));
+        end
+      endcase
+    endfunction
+
+    // Send the write-back data with the state held now
+    function void take_grant(cghn_txn txn, rsp_flit_t flit);
+      line_key_t   line;
+      wdat_state_e data_state;
+      wdat_item_t  item;
+      line = txn.line;
+      if (txn.op != REQ_WRITE_BACK) begin
+        rm.fail($sformatf("cluster %0d: write grant for op %0d", id, txn.op));
+        return;
+      end
+      if (wbb_illegal.exists(line)) begin
+        data_state = WDAT_DIRTY;
+      end else begin
+        case (wbb_state[line])
+          CL_M, CL_O: data_state = WDAT_DIRTY;
+          CL_E, CL_S: data_state = WDAT_CLEAN;
+          default:    data_state = WDAT_INVALID;
+        endcase
+      end
+      case (data_state)
+        WDAT_DIRTY:   cover_event(EV_WB_DIRTY);
+        WDAT_CLEAN:   cover_event(EV_WB_CLEAN);
+        default:      cover_event(EV_WB_INVALID);
+      endcase
+      rm.trk_claim(id, flit.trk_idx, "write data");
+      for (int beat = 0; beat < BEATS; beat++) begin
+        item.flit.trk_idx = flit.trk_idx;
+        item.flit.beat    = beat_t'(beat);
+        item.flit.state   = data_state;
+        item.flit.data    = data_state == WDAT_INVALID ? '0 : wbb_data[line][beat*DATA_W+:DATA_W];
+        item.flit         = wdat_with_parity(item.flit);
+        item.wb_last      = beat == BEATS - 1;
+        wdat_q.push_back(item);
+      end
+      wbb_state.delete(line);
+      wbb_data.delete(line);
+      wbb_illegal.delete(line);
+      rm.set_hold(id, line, CL_I);
+      lines_written_back++;
+      finish(txn, END_GRANT, GRANT_I, ERR_NONE);
+    endfunction
+
+    function void take_error(cghn_txn txn, err_e err);
+      line_key_t line;
+      line = txn.line;
+      errors_seen[err]++;
+      case (err)
+        ERR_PARITY:    cover_event(EV_ERR_PARITY);
+        ERR_OPCODE:    cover_event(EV_ERR_OPCODE);
+        ERR_FIELD:     cover_event(EV_ERR_FIELD);
+        ERR_QUARTER:   cover_event(EV_ERR_QUARTER);
+        ERR_DUP_ID:    cover_event(EV_ERR_DUP_ID);
+        ERR_NO_CREDIT: cover_event(EV_ERR_NO_CREDIT);
+        ERR_ILLEGAL:   cover_event(EV_ERR_ILLEGAL);
+        ERR_POISON:    cover_event(EV_ERR_POISON);
+        ERR_MEMORY:    cover_event(EV_ERR_MEMORY);
+        ERR_SET_FULL:  cover_event(EV_ERR_SET_FULL);
+        default:       ;
+      endcase
+
+      if (txn.expect_err != ERR_NONE) begin
+        if (err != txn.expect_err) begin
+          rm.fail($sformatf("cluster %0d: ID %0d got error %0d, expected %0d", id, txn.txid, err,
+                            txn.expect_err));
+        end
+        finish(txn, END_ERROR, GRANT_I, err);
+        return;
+      end
+
+      if (!rm.error_allowed(txn.op, line, err, txn.issued)) begin
+        rm.fail($sformatf("cluster %0d: op %0d of line %h got error %0d, holders %s", id, txn.op,
+                          line, err, rm.holders_text(line)));
+      end
+
+      // The line counts as not held after an error
+      if (wbb_state.exists(line)) begin
+        if (wbb_state[line] inside {CL_M, CL_O} && !wbb_illegal.exists(line)) rm.mark_lost(line);
+        wbb_state.delete(line);
+        wbb_data.delete(line);
+        wbb_illegal.delete(line);
+        rm.set_hold(id, line, CL_I);
+      end
+      if (cache_state.exists(line)) begin
+        if (cache_state[line] inside {CL_M, CL_O}) rm.mark_lost(line);
+        drop(line);
+      end
+      finish(txn, END_ERROR, GRANT_I, err);
+    endfunction
+
+    // ========================================================================
+    // Snoops
+    // ========================================================================
+
+    function void answer_snoop(snp_flit_t flit);
+      line_key_t   line;
+      bit          in_wbb;
+      cl_state_e   state;
+      cl_state_e   next;
+      wdat_state_e data_state;
+      srsp_item_t  response;
+      wdat_item_t  beat_item;
+      line_data_t  data;
+
+      line = line_of(flit.addr);
+      if (flit.addr[OFFSET_W-1:0] != '0 || flit.addr[IL_LSB+:IL_W] != strap) begin
+        rm.fail($sformatf("cluster %0d: snoop address %h", id, flit.addr));
+      end
+      last_snoop[line] = flit.op;
+
+      if (missing_snoop_pct != 0 && $urandom_range(99) < missing_snoop_pct) return;
+
+      in_wbb = wbb_state.exists(line);
+      state  = state_of(line);
+      data   = in_wbb ? wbb_data[line] : (cache_data.exists(line) ? cache_data[line] : '0);
+      if (state == CL_I && busy.exists(line) &&
+          txns[busy[line]].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) begin
+        cover_event(EV_SNP_PENDING_READ);
+      end
+      if (state == CL_I) cover_event(EV_SNP_MISS);
+      if (in_wbb) cover_event(EV_WB_SNOOPED);
+
+      next = state;
+      data_state = WDAT_INVALID;
+      case (flit.op)
+        SNP_SHARED: begin
+          cover_event(EV_SNP_SHARED);
+          case (state)
+            CL_E: begin next = CL_S; data_state = WDAT_CLEAN; end
+            CL_M: begin next = CL_O; data_state = WDAT_DIRTY; end
+            CL_O: begin next = CL_O; data_state = WDAT_DIRTY; end
+            default: ;
+          endcase
+        end
+        SNP_UNIQUE: begin
+          cover_event(EV_SNP_UNIQUE);
+          next = CL_I;
+          case (state)
+            CL_E:       data_state = WDAT_CLEAN;
+            CL_M, CL_O: data_state = WDAT_DIRTY;
+            default: ;
+          endcase
+        end
+        SNP_INVALID: begin
+          cover_event(EV_SNP_INVALID);
+          next = CL_I;
+        end
+        SNP_CLEAN_SHARED: begin
+          cover_event(EV_SNP_CLEAN_SHARED);
+          case (state)
+            CL_M: begin next = CL_E; data_state = WDAT_DIRTY; end
+            CL_O: begin next = CL_S; data_state = WDAT_DIRTY; end
+            default: ;
+          endcase
+        end
+        SNP_CLEAN_INVALID: begin
+          cover_event(EV_SNP_CLEAN_INVALID);
+          if (!rm.pending.exists(line) || rm.pending[line] == 0) cover_event(EV_BACK_INVALIDATION);
+          next = CL_I;
+          if (state inside {CL_M, CL_O}) data_state = WDAT_DIRTY;
+        end
+        SNP_QUERY: begin
+          cover_event(EV_SNP_QUERY);
+          if (rm.pending.exists(line) && rm.pending[line] != 0) cover_event(EV_SNP_QUERY_CROSSING);
+        end
+        default: begin
+          rm.fail($sformatf("cluster %0d: snoop op %0d", id, flit.op));
+          return;
+        end
+      endcase
+      trace(line, $sformatf("cluster %0d snoop %s trk %0d in state %s%s", id, flit.op.name(),
+                            flit.trk_idx, state_name(state), in_wbb ? " (write-back buffer)" : ""));
+      if (data_state == WDAT_DIRTY) cover_event(EV_SNP_DIRTY_DATA);
+      if (data_state == WDAT_CLEAN) cover_event(EV_SNP_CLEAN_DATA);
+
+      // New state, in the write-back buffer or the cache
+      if (in_wbb) begin
+        wbb_state[line] = next;
+      end else if (next == CL_I) begin
+        cache_state.delete(line);
+        cache_data.delete(line);
+      end else begin
+        cache_state[line] = next;
+      end
+      rm.set_hold(id, line, next);
+
+      // A response that breaks the snoop table, followed by the right one
+      if (wrong_snoop_pct != 0 && $urandom_range(99) < wrong_snoop_pct) begin
+        response.flit.op      = SRSP_SNP_RESP;
+        response.flit.trk_idx = flit.trk_idx;
+        response.flit.way     = flit.way;
+        response.flit.state   = next == CL_I ? CL_M : CL_I;
+        response.flit         = srsp_with_parity(response.flit);
+        response.is_ack       = 1'b0;
+        srsp_q.push_back(response);
+      end
+
+      response.flit.op      = data_state == WDAT_INVALID ? SRSP_SNP_RESP : SRSP_SNP_RESP_DATA;
+      response.flit.trk_idx = flit.trk_idx;
+      response.flit.way     = flit.way;
+      response.flit.state   = flit.op == SNP_QUERY ? state : next;
+      response.flit         = srsp_with_parity(response.flit);
+      response.is_ack       = 1'b0;
+      srsp_q.push_back(response);
+
+      if (data_state != WDAT_INVALID) begin
+        for (int beat = 0; beat < BEATS; beat++) begin
+          beat_item.flit.trk_idx = flit.trk_idx;
+          beat_item.flit.beat    = beat_t'(beat);
+          beat_item.flit.state   = data_state;
+          beat_item.flit.data    = data[beat*DATA_W+:DATA_W];
+          beat_item.flit         = wdat_with_parity(beat_item.flit);
+          beat_item.wb_last      = 1'b0;
+          wdat_q.push_back(beat_item);
+        end
+      end
+    endfunction
+
+    // ========================================================================
+    // Link
+    // ========================================================================
+
+    function void clear_link();
+      req_count  = 0;
+      srsp_count = 0;
+      wdat_count = 0;
+      snp_avail  = 0;
+      rsp_avail  = 0;
+      dat_avail  = 0;
+      snp_owed   = 0;
+      rsp_owed   = 0;
+      dat_owed   = 0;
+    endfunction
+
+    // Drop everything that belongs to the link and the cache
+    function void abandon();
+      foreach (txns[i]) begin
+        results[txns[i].ticket].kind  = END_ERROR;
+        results[txns[i].ticket].err   = ERR_NONE;
+        results[txns[i].ticket].ended = cycle;
+        if (txns[i].expect_err == ERR_NONE) rm.pending[txns[i].line]--;
+      end
+      txns.delete();
+      dup_owed.delete();
+      busy.delete();
+      cache_state.delete();
+      cache_data.delete();
+      wbb_state.delete();
+      wbb_data.delete();
+      wbb_illegal.delete();
+      req_q.delete();
+      srsp_q.delete();
+      wdat_q.delete();
+      snoops.delete();
+      random_on = 1'b0;
+      clear_link();
+    endfunction
+
+    function void fenced();
+      rm.cluster_fenced(id);
+      abandon();
+      fences++;
+      fence_cycle = cycle;
+      coh_req = 1'b0;
+      link = LINK_OFF;
+      cover_event(EV_FENCE);
+    endfunction
+
+    function void block_reset();
+      rm.release_cluster(id);
+      abandon();
+      if (coh_req && keep_req_in_reset) begin
+        link = LINK_STALE;
+      end else begin
+        coh_req = 1'b0;
+        link = LINK_OFF;
+      end
+    endfunction
+
+    function void link_update();
+      if (in_coh_ack && !prev_ack) begin
+        if (cycle - ack_fall_cycle < 5) begin
+          rm.fail($sformatf("cluster %0d: coh_ack rose %0d cycles after it fell", id,
+                            cycle - ack_fall_cycle));
+        end
+        if (link == LINK_JOINING) begin
+          link = LINK_ON;
+          join_cycle = cycle;
+          clear_link();
+          snp_owed = snp_credits;
+          rsp_owed = rsp_credits;
+          dat_owed = dat_credits;
+          cover_event(EV_JOIN);
+        end else begin
+          rm.fail($sformatf("cluster %0d: coh_ack rose in link state %s", id, link.name()));
+        end
+      end else if (!in_coh_ack && prev_ack) begin
+        ack_fall_cycle = cycle;
+        case (link)
+          LINK_LEAVING: begin
+            rm.cluster_left(id);
+            clear_link();
+            link = LINK_OFF;
+            cover_event(EV_LEAVE);
+          end
+          LINK_ON, LINK_DRAIN: fenced();
+          default: rm.fail($sformatf("cluster %0d: coh_ack fell in link state %s", id, link.name()));
+        endcase
+      end
+    endfunction
+
+    // Leaving: write back, drop, then lower coh_req once nothing is left
+    function void drain();
+      line_key_t lines[$];
+      foreach (cache_state[line]) if (!busy.exists(line)) lines.push_back(line);
+      foreach (lines[i]) begin
+        if (txns.size() < 60) evict_line(lines[i]);
+      end
+      if (idle() && cache_state.size() == 0) begin
+        coh_req = 1'b0;
+        link = LINK_LEAVING;
+      end
+    endfunction
+
+    // ========================================================================
+    // Cycle
+    // ========================================================================
+
+    function void upstream_credit(bit pulse, ref int count, input int limit, input string name);
+      if (!pulse) return;
+      if (!in_coh_ack && prev_ack) return;
+      if (!(in_coh_ack && prev_ack)) begin
+        rm.fail($sformatf("cluster %0d: %s credit while coh_ack is low or rising", id, name));
+      end
+      count++;
+      if (count > limit) begin
+        rm.fail($sformatf("cluster %0d: %s credits exceed %0d", id, name, limit));
+      end
+    endfunction
+
+    function void receive();
+      if (in_snp_valid) begin
+        snoops_seen++;
+        if (!snp_parity_ok(in_snp_flit)) rm.fail($sformatf("cluster %0d: SNP parity", id));
+        if (snp_avail == 0) rm.fail($sformatf("cluster %0d: SNP without a credit", id));
+        snp_avail--;
+        rm.trk_check(id, in_snp_flit.trk_idx, "SNP");
+        if (!silent) begin
+          snoops.push_back('{flit: in_snp_flit,
+                             due: cycle + snoop_delay_min +
+                                  $urandom_range(snoop_delay_max - snoop_delay_min)});
+          snp_owed++;
+        end
+      end
+      if (in_rsp_valid) begin
+        if (!rsp_parity_ok(in_rsp_flit)) rm.fail($sformatf("cluster %0d: RSP parity", id));
+        if (rsp_avail == 0) rm.fail($sformatf("cluster %0d: RSP without a credit", id));
+        rsp_avail--;
+        if (!silent) begin
+          take_rsp(in_rsp_flit);
+          rsp_owed++;
+        end
+      end
+      if (in_dat_valid) begin
+        if (!dat_parity_ok(in_dat_flit)) rm.fail($sformatf("cluster %0d: DAT parity", id));
+        if (dat_avail == 0) rm.fail($sformatf("cluster %0d: DAT without a credit", id));
+        dat_avail--;
+        if (!silent) begin
+          take_dat(in_dat_flit);
+          dat_owed++;
+        end
+      end
+    endfunction
+
+    function void send();
+      if (silent) return;
+
+      if (req_q.size() != 0) begin
+        if (req_q[0].no_credit) begin
+          if (req_count == 0) begin
+            req_valid = 1'b1;
+            req_flit  = req_q[0].flit;
+            void'(req_q.pop_front());
+          end
+        end else if (req_count != 0) begin
+          req_valid = 1'b1;
+          req_flit  = req_q[0].flit;
+          req_count--;
+          void'(req_q.pop_front());
+        end else begin
+          cover_event(EV_CREDIT_STALL);
+        end
+        if (req_valid) last_req_sent = cycle + 1;
+      end
+
+      if (srsp_q.size() != 0 && srsp_count != 0) begin
+        srsp_valid = 1'b1;
+        srsp_flit  = srsp_q[0].flit;
+        srsp_count--;
+        if (srsp_q[0].is_ack) rm.trk_release(srsp_q[0].flit.trk_idx);
+        void'(srsp_q.pop_front());
+      end
+
+      if (wdat_q.size() != 0 && wdat_count != 0) begin
+        wdat_valid = 1'b1;
+        wdat_flit  = wdat_q[0].flit;
+        wdat_count--;
+        if (wdat_q[0].wb_last) rm.trk_release(wdat_q[0].flit.trk_idx);
+        void'(wdat_q.pop_front());
+      end
+    endfunction
+
+    function void return_credits();
+      if (silent || !(link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) || !in_coh_ack) return;
+      if (snp_owed != 0 && $urandom_range(99) < credit_pct) begin
+        snp_credit = 1'b1;
+        snp_owed--;
+      end
+      if (rsp_owed != 0 && $urandom_range(99) < credit_pct) begin
+        rsp_credit = 1'b1;
+        rsp_owed--;
+      end
+      if (dat_owed != 0 && $urandom_range(99) < credit_pct) begin
+        dat_credit = 1'b1;
+        dat_owed--;
+      end
+    endfunction
+
+    function void step();
+      if (!in_rst_n) begin
+        if (!in_reset) block_reset();
+        in_reset   = 1'b1;
+        low_cycles = 0;
+        prev_ack   = 1'b0;
+        req_valid  = 1'b0;
+        srsp_valid = 1'b0;
+        wdat_valid = 1'b0;
+        snp_credit = 1'b0;
+        rsp_credit = 1'b0;
+        dat_credit = 1'b0;
+        return;
+      end
+      in_reset = 1'b0;
+
+      // coh_req rises once the home has seen it low out of reset
+      if (!coh_req) low_cycles++;
+      if (link == LINK_JOINING && !coh_req && low_cycles > 2) coh_req = 1'b1;
+      if (coh_req) low_cycles = 0;
+
+      link_update();
+      if (link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) begin
+        upstream_credit(in_req_credit, req_count, REQ_CREDITS, "REQ");
+        upstream_credit(in_srsp_credit, srsp_count, SRSP_CREDITS, "SRSP");
+        upstream_credit(in_wdat_credit, wdat_count, WDAT_CREDITS, "WDAT");
+      end else if (in_req_credit || in_srsp_credit || in_wdat_credit) begin
+        if (!(!in_coh_ack && prev_ack)) begin
+          rm.fail($sformatf("cluster %0d: credit pulse in link state %s", id, link.name()));
+        end
+      end
+
+      // Credits granted in the cycle that just ended serve from the next
+      receive();
+      if (link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) begin
+        if (snp_credit) snp_avail++;
+        if (rsp_credit) rsp_avail++;
+        if (dat_credit) dat_avail++;
+      end
+
+      req_valid  = 1'b0;
+      srsp_valid = 1'b0;
+      wdat_valid = 1'b0;
+      snp_credit = 1'b0;
+      rsp_credit = 1'b0;
+      dat_credit = 1'b0;
+
+      // Snoops are answered in order once due
+      while (!silent && snoops.size() != 0 && snoops[0].due <= cycle) begin
+        answer_snoop(snoops[0].flit);
+        void'(snoops.pop_front());
+      end
+
+      if (link == LINK_ON) random_op();
+      if (link == LINK_DRAIN) drain();
+      if (link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) begin
+        send();
+        return_credits();
+      end
+      prev_ack = in_coh_ack;
+    endfunction
+
+  endclass
+
+  cghn_cluster clusters[N_CLUSTERS];
+
+endpackage

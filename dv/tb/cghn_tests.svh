@@ -1,0 +1,1181 @@
+// ============================================================================
+// cghn_tests.svh : top-level tests, included in the testbench module
+// ============================================================================
+
+  // ==========================================================================
+  // Syndrome expectations
+  // ==========================================================================
+
+  typedef struct {
+    synd_src_e source;
+    err_e      err;
+    int        cluster;
+    int        ident;
+    line_key_t line;
+  } synd_expect_t;
+
+  synd_expect_t synd_expected[$];
+
+  function automatic void expect_syndrome(synd_src_e source, err_e err, int cluster, int ident,
+                                          line_key_t line);
+    synd_expected.push_back('{source: source, err: err, cluster: cluster, ident: ident,
+                              line: line});
+  endfunction
+
+  task automatic check_syndromes();
+    foreach (synd_expected[i]) begin
+      check_syndrome(synd_expected[i].source, synd_expected[i].err, synd_expected[i].cluster,
+                     synd_expected[i].ident, synd_expected[i].line);
+    end
+    synd_expected.delete();
+  endtask
+
+  // ==========================================================================
+  // First tests
+  // ==========================================================================
+
+  task automatic test_smoke_read_miss();
+    line_key_t line;
+    make_pool(1, 4);
+    join_clusters(CL_ALL);
+    line = pool[0];
+    do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+    expect_state(0, line, CL_E);
+    wait_quiet();
+    pass();
+  endtask
+
+  task automatic test_write_back();
+    line_key_t line;
+    int        reader;
+    int        writer;
+    bit        crossed;
+
+    make_pool(1, 32);
+    join_clusters(CL_ALL);
+
+    // Store, write back, read back elsewhere
+    line = pool[0];
+    do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    expect_state(0, line, CL_M);
+    do_request(0, REQ_WRITE_BACK, line, END_GRANT);
+    expect_state(0, line, CL_I);
+    wait_quiet();
+    rm.check_mem_current(0, line, 0, "WriteBackFull");
+    do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+
+    // A ReadUnique snoops the line out of the write-back buffer, so the
+    // write-back data goes out marked invalid.
+    for (int attempt = 0; attempt < 24 && !crossed; attempt++) begin
+      int wb_invalid_before;
+      line = pool[1+attempt];
+      do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+      wb_invalid_before = cov_count[EV_WB_INVALID];
+      reader = cl[1].read_unique(line);
+      cycles(attempt % 4);
+      writer = cl[0].write_back(line);
+      wait_done(1, reader);
+      wait_done(0, writer);
+      expect_result(0, writer, END_GRANT);
+      crossed = cov_count[EV_WB_INVALID] > wb_invalid_before;
+      expect_result(1, reader, END_DATA, crossed ? GRANT_UD : GRANT_UC);
+    end
+    if (!crossed) fail("no write-back crossed a snoop in 24 attempts");
+
+    wait_quiet();
+    for (int i = 0; i < 25; i++) rm.check_mem_current(0, pool[i], 0, "write-back");
+    pass();
+  endtask
+
+  task automatic test_miss_latency();
+    int     ticket;
+    longint latency;
+    make_pool(1, 4);
+    join_clusters(CL_ALL);
+    cycles(20);
+    measure_miss = 1'b1;
+    ticket = cl[0].read_shared(pool[0]);
+    wait_done(0, ticket);
+    measure_miss = 1'b0;
+    expect_result(0, ticket, END_DATA, GRANT_UC);
+    if (miss_req_cycle < 0 || miss_ar_cycle < 0) fail("miss latency not measured");
+    latency = miss_ar_cycle - miss_req_cycle;
+    $display("MISS_LATENCY %0d", latency);
+    if (latency > MISS_TARGET) begin
+      fail($sformatf("miss latency %0d cycles, the limit is %0d", latency, MISS_TARGET));
+    end
+    wait_quiet();
+    pass();
+  endtask
+
+  task automatic test_ingress_errors();
+    line_key_t line;
+    int        ticket;
+    int        snoops;
+    fault_e    faults[4];
+    err_e      codes[4];
+
+    make_pool(1, 8);
+    line = pool[0];
+    join_clusters(CL_ALL & ~1);
+
+    // The first REQ after the join goes ahead of the first credit
+    ticket = cl[0].request(REQ_READ_SHARED, pool[5], 1'b0, FAULT_NO_CREDIT);
+    cl[0].coh_join();
+    wait_done(0, ticket);
+    expect_result(0, ticket, END_ERROR, GRANT_I, ERR_NO_CREDIT);
+    expect_syndrome(SYN_INGRESS, ERR_NO_CREDIT, 0, cl[0].results[ticket].txid, pool[5]);
+    wait_until_joined(1);
+
+    // Cluster 1 owns the line dirty while cluster 0 sends bad requests
+    do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    snoops = cl[1].snoops_seen;
+    faults = '{FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER};
+    codes  = '{ERR_PARITY, ERR_OPCODE, ERR_FIELD, ERR_QUARTER};
+    foreach (faults[i]) begin
+      logic [3:0] op;
+      op = faults[i] == FAULT_OPCODE ? 4'(8 + $urandom_range(7)) : 4'(REQ_READ_UNIQUE);
+      ticket = cl[0].request(op, line, 1'b0, faults[i]);
+      wait_done(0, ticket);
+      expect_result(0, ticket, END_ERROR, GRANT_I, codes[i]);
+      expect_syndrome(SYN_INGRESS, codes[i], 0, cl[0].results[ticket].txid, line);
+    end
+
+    // Parity is checked ahead of the opcode
+    ticket = cl[0].request(4'(8 + $urandom_range(7)), line, 1'b0, FAULT_PARITY);
+    wait_done(0, ticket);
+    expect_result(0, ticket, END_ERROR, GRANT_I, ERR_PARITY);
+    expect_syndrome(SYN_INGRESS, ERR_PARITY, 0, cl[0].results[ticket].txid, line);
+
+    // Nothing changed: no snoop, and the owner is still found
+    cycles(50);
+    if (cl[1].snoops_seen != snoops) fail("a refused request snooped the owner");
+    expect_state(1, line, CL_M);
+    do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    expect_state(1, line, CL_O);
+    expect_state(2, line, CL_S);
+
+    wait_quiet();
+    check_syndromes();
+    pass();
+  endtask
+
+  task automatic test_dup_id_full_load();
+    line_key_t line;
+    int        original;
+    int        duplicate;
+    bit        queued;
+
+    make_pool(4, 12);
+    line = line_at(999, 0);
+    join_clusters(CL_ALL);
+    do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].issue_pct       = 80;
+      cl[c].max_outstanding = 16;
+    end
+    random_setup(400);
+    cycles(300);
+
+    // The original waits on a slow snoop while the duplicate arrives
+    cl[0].random_on = 1'b0;
+    cl[1].snoop_delay_min = 150;
+    cl[1].snoop_delay_max = 200;
+    original = cl[0].read_shared(line);
+    do begin
+      cycles(1);
+      queued = 1'b0;
+      foreach (cl[0].req_q[i]) if (cl[0].req_q[i].ticket == original) queued = 1'b1;
+    end while (queued);
+    cycles(3);
+    duplicate = cl[0].request(REQ_READ_SHARED, line, 1'b0, FAULT_DUP_ID, original);
+    wait_done(0, original);
+    expect_result(0, original, END_DATA, GRANT_SC);
+    expect_state(1, line, CL_O);
+    cl[1].snoop_delay_min = 0;
+    cl[1].snoop_delay_max = 2;
+
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
+
+  task automatic test_axi_backpressure();
+    make_pool(4, 10);
+    u_mem.ar_ready_pct = 35;
+    u_mem.aw_ready_pct = 35;
+    u_mem.w_ready_pct  = 50;
+    u_mem.r_valid_pct  = 50;
+    u_mem.b_valid_pct  = 40;
+    u_mem.latency_min  = 1;
+    u_mem.latency_max  = 80;
+    join_clusters(CL_ALL);
+    random_setup(500);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
+
+  task automatic test_credit_backpressure();
+    make_pool(4, 10);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].snp_credits     = 1 + $urandom_range(1);
+      cl[c].rsp_credits     = 1 + $urandom_range(1);
+      cl[c].dat_credits     = 1 + $urandom_range(1);
+      cl[c].credit_pct      = 20;
+      cl[c].snoop_delay_max = 20;
+    end
+    join_clusters(CL_ALL);
+    random_setup(400);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
+
+  task automatic wait_link_off(int cluster, int limit = 20000);
+    longint start;
+    start = cycle;
+    while (cl[cluster].link != LINK_OFF || hn_cl_coh_ack[cluster]) begin
+      cycles(1);
+      if (cycle - start > limit) fail($sformatf("cluster %0d did not leave", cluster));
+    end
+  endtask
+
+  task automatic test_join_leave();
+    make_pool(3, 10);
+    join_clusters(CL_ALL);
+    random_setup(800);
+    cycles(1500);
+
+    // Leave in mid-traffic, then join again
+    cl[2].coh_leave();
+    wait_link_off(2);
+    cycles(200);
+    join_clusters(1 << 2);
+    cl[2].start_random(300);
+    cycles(1000);
+
+    // Leave for good while the others finish
+    cl[4].coh_leave();
+    wait_link_off(4);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    logic [APB_DATA_W-1:0] data;
+    logic                  slverr;
+    int                    first;
+    longint                release_cycle;
+
+    make_pool(3, 10);
+    join_clusters(CL_ALL);
+    random_setup(100000);
+    cycles(1200 + $urandom_range(400));
+
+    // Reset in the middle of a cycle; cluster 3 keeps coh_req high
+    cl[3].keep_req_in_reset = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    cycles(1);
+    rm.block_reset();
+    cycles(3);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+
+    // APB access in the first cycle after reset
+    u_apb.read(REG_ID, data, slverr, 1'b1);
+    if (data != ID_VALUE || slverr) fail($sformatf("ID read %h in the first cycle after reset", data));
+    if (u_apb.wait_cycles != 0) fail("APB access waited in the first cycle after reset");
+
+    // A request waits in cluster 0 for the first credit after the walk
+    first = cl[0].read_shared(pool[0]);
+    for (int c = 0; c < N_CLUSTERS; c++) if (c != 3) cl[c].coh_join();
+    wait_until_joined(CL_ALL & ~(1 << 3));
+    $display("JOIN_AFTER_RESET %0d", cl[0].join_cycle - release_cycle);
+    wait_done(0, first);
+    if (cl[0].results[first].kind != END_DATA) fail("first request after reset failed");
+
+    // Cluster 3 gets no coh_ack until it drops coh_req and joins again
+    cycles(500);
+    if (hn_cl_coh_ack[3]) fail("coh_ack for a cluster whose coh_req stayed high through reset");
+    cl[3].drop_stale();
+    cycles(4);
+    join_clusters(1 << 3);
+
+    random_setup(300);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
+
+  task automatic test_random_mix();
+    make_pool(4, 10);
+    reg_write(REG_SCRUB_INTERVAL, 32'd16);
+    reg_write(REG_CTRL, 32'h1);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].silent_drop_pct = 30;
+      cl[c].make_invalid_on = 1'b1;
+      cl[c].cmo_pct         = 4;
+    end
+    join_clusters(CL_ALL);
+    random_setup(1500);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Fencing
+  // ==========================================================================
+
+  task automatic test_silent_cluster();
+    longint silent_start;
+    int     others;
+    make_pool(3, 8);
+    join_clusters(CL_ALL);
+    others = CL_ALL & ~(1 << 5);
+
+    // Cluster 5 owns some lines dirty, then stops answering
+    for (int i = 0; i < 4; i++) do_request(5, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
+    for (int c = 0; c < 5; c++) cl[c].start_random(400);
+    cycles(100);
+    cl[5].silent = 1'b1;
+    silent_start = cycle;
+    for (int i = 0; i < 4; i++) begin
+      if (!cl[i].busy.exists(pool[i]) && cl[i].state_of(pool[i]) == CL_I) begin
+        void'(cl[i].read_shared(pool[i]));
+      end
+    end
+    while (cl[5].fences == 0) begin
+      cycles(1);
+      if (cycle - silent_start > 4096) fail("silent cluster not fenced within 4096 cycles");
+    end
+    $display("FENCE_CYCLES %0d", cl[5].fence_cycle - silent_start);
+    wait_idle(others);
+    wait_quiet();
+    check_syndrome_source(SYN_TIMEOUT, 5);
+
+    // Software unfences the cluster, which then joins again
+    cl[5].silent = 1'b0;
+    do begin
+      int state;
+      reg_write(REG_UNFENCE, 32'd5);
+      read_coh_state(5, state);
+      if (state == COH_FIELD_IDLE) break;
+      if (state != COH_FIELD_FENCED) fail($sformatf("fenced cluster in coherency state %0d", state));
+      cycles(100);
+    end while (cycle - silent_start < 100000);
+    join_clusters(1 << 5);
+    cl[5].start_random(200);
+    for (int c = 0; c < 5; c++) cl[c].start_random(200);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
+
+  // The log holds an entry of this source and cluster
+  task automatic check_syndrome_source(synd_src_e source, int cluster);
+    logic [31:0] status;
+    logic [31:0] word0;
+    bit          found;
+    for (int i = 0; i < SYND_FIFO_DEPTH; i++) begin
+      reg_read(REG_STATUS, status);
+      if (!status[STATUS_SYND_VALID]) break;
+      reg_read(REG_SYND0, word0);
+      reg_write(REG_SYND_POP, 32'h0);
+      $display("SYNDROME source %0d error %0d cluster %0d ident %h", word0[31:28], word0[27:24],
+               word0[23:20], word0[19:8]);
+      if (word0[31:28] == source && word0[23:20] == cluster) found = 1'b1;
+    end
+    if (!found) fail($sformatf("no syndrome of source %0d for cluster %0d", source, cluster));
+  endtask
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  task automatic test_registers();
+    logic [31:0] data;
+    logic        slverr;
+    logic [31:0] expected_param;
+
+    // Reset values, with the walk still running
+    reg_read(REG_ID, data);
+    if (data != ID_VALUE) fail($sformatf("ID %h", data));
+    if (u_apb.wait_cycles != 0) fail("APB access with wait states");
+    expected_param = '0;
+    expected_param[4:0]   = 5'(N_CLUSTERS);
+    expected_param[12:8]  = 5'(SF_WAYS);
+    expected_param[19:16] = 4'($clog2(SF_SETS));
+    expected_param[23:20] = 4'($clog2(TRK_DEPTH));
+    expected_param[25:24] = strap;
+    reg_read(REG_PARAM, data);
+    if (data != expected_param) fail($sformatf("PARAM %h, expected %h", data, expected_param));
+    reg_read(REG_CTRL, data);
+    if (data != 32'h0) fail($sformatf("CTRL reset %h", data));
+    reg_read(REG_SCRUB_INTERVAL, data);
+    if (data != 32'h10) fail($sformatf("SCRUB_INTERVAL reset %h", data));
+    reg_read(REG_TIMEOUT, data);
+    if (data != 32'h400) fail($sformatf("TIMEOUT reset %h", data));
+    reg_read(REG_STATUS, data);
+    if (data[STATUS_INIT_DONE]) fail("INIT_DONE set while the walk runs");
+    // The clusters hold coh_req low from reset, so each leaves RESET_FENCED
+    reg_read(REG_COH_STATE0, data);
+    for (int c = 0; c < 8; c++) begin
+      if (c < N_CLUSTERS && !(data[c*4+:4] inside {COH_FIELD_RESET_FENCED, COH_FIELD_IDLE}) ||
+          c >= N_CLUSTERS && data[c*4+:4] != 0) begin
+        fail($sformatf("COH_STATE0 %h after reset", data));
+      end
+    end
+    reg_read(REG_IRQ_STATUS, data);
+    if (data != 32'h0) fail($sformatf("IRQ_STATUS reset %h", data));
+
+    // Unlisted offsets
+    for (int i = 0; i < 4; i++) begin
+      logic [11:0] addr;
+      addr = i == 0 ? 12'h02c : (i == 1 ? 12'h03c : (i == 2 ? 12'h054 : 12'hffc));
+      u_apb.read(addr, data, slverr);
+      if (!slverr || data != 32'h0) fail($sformatf("unlisted offset %h read %h slverr %0d", addr,
+                                                  data, slverr));
+    end
+
+    // Read-write fields
+    reg_write(REG_SCRUB_INTERVAL, 32'h0000_1234);
+    reg_read(REG_SCRUB_INTERVAL, data);
+    if (data != 32'h1234) fail($sformatf("SCRUB_INTERVAL read back %h", data));
+    reg_write(REG_TIMEOUT, 32'h0000_0800);
+    reg_read(REG_TIMEOUT, data);
+    if (data != 32'h800) fail($sformatf("TIMEOUT read back %h", data));
+    reg_write(REG_ID, 32'h0);
+    reg_read(REG_ID, data);
+    if (data != ID_VALUE) fail("ID changed by a write");
+
+    // Init walk, then the clusters join
+    cycles(INIT_CYCLES + 10);
+    reg_read(REG_STATUS, data);
+    if (!data[STATUS_INIT_DONE]) fail("INIT_DONE clear after the walk");
+    reg_read(REG_COH_STATE0, data);
+    for (int c = 0; c < N_CLUSTERS && c < 8; c++) begin
+      if (data[c*4+:3] != COH_FIELD_IDLE) fail($sformatf("cluster %0d state %0d with coh_req low",
+                                                         c, data[c*4+:3]));
+    end
+    join_clusters(CL_ALL);
+    reg_read(REG_COH_STATE0, data);
+    for (int c = 0; c < N_CLUSTERS && c < 8; c++) begin
+      if (data[c*4+:3] != COH_FIELD_JOINED) fail($sformatf("cluster %0d state %0d after join", c,
+                                                           data[c*4+:3]));
+    end
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Outcome table
+  // ==========================================================================
+
+  // States of clusters 0 to 3, one letter each
+  function automatic void expect_states(line_key_t line, string states);
+    for (int c = 0; c < states.len(); c++) begin
+      cl_state_e state;
+      case (states[c])
+        "S":     state = CL_S;
+        "E":     state = CL_E;
+        "M":     state = CL_M;
+        "O":     state = CL_O;
+        default: state = CL_I;
+      endcase
+      expect_state(c, line, state);
+    end
+  endfunction
+
+  function automatic void expect_snooped(int cluster, line_key_t line, snp_op_e op);
+    if (!cl[cluster].last_snoop.exists(line) || cl[cluster].last_snoop[line] != op) begin
+      fail($sformatf("cluster %0d did not get %s for line %h", cluster, op.name(), line));
+    end
+  endfunction
+
+  function automatic void expect_not_snooped(int cluster, line_key_t line);
+    if (cl[cluster].last_snoop.exists(line)) begin
+      fail($sformatf("cluster %0d got %s for line %h", cluster,
+                     cl[cluster].last_snoop[line].name(), line));
+    end
+  endfunction
+
+  // Snoop filter states built from requests. X is cluster 1, the sharers
+  // are clusters 2 and 3, and the requester is cluster 0.
+  task automatic build_state(string state, line_key_t line);
+    case (state)
+      "INV": ;
+      "SC", "SC_R": begin
+        do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+        do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        do_request(3, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        if (state == "SC_R") do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+      end
+      "UQ_DIRTY": do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+      "UQ_CLEAN": do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+      "UQ_STALE": begin
+        do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+        cl[1].drop(line);
+      end
+      "OW", "OW_S": begin
+        do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+        do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        if (state == "OW_S") do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+      end
+      "UQ_R": do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+      "UQ_R_CLEAN": do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+      "OW_R": begin
+        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+        do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+      end
+      default: fail($sformatf("unknown state %s", state));
+    endcase
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].last_snoop.delete(line);
+  endtask
+
+  task automatic test_table(string table_name);
+    line_key_t  line;
+    line_data_t mem_before;
+    int         ticket;
+    int         snoops;
+
+    make_pool(1, 4);
+    line = line_at(300, 1);
+    join_clusters(CL_ALL);
+
+    case (table_name)
+      // ReadShared
+      "table_rs_inv": begin
+        do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+        expect_states(line, "EIII");
+      end
+      "table_rs_sc": begin
+        build_state("SC", line);
+        do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        expect_states(line, "SSSS");
+      end
+      "table_rs_uq_dirty": begin
+        build_state("UQ_DIRTY", line);
+        do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        expect_snooped(1, line, SNP_SHARED);
+        expect_states(line, "SOII");
+      end
+      "table_rs_uq_clean": begin
+        build_state("UQ_CLEAN", line);
+        do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        expect_snooped(1, line, SNP_SHARED);
+        expect_states(line, "SSII");
+      end
+      "table_rs_uq_miss": begin
+        build_state("UQ_STALE", line);
+        do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+        expect_snooped(1, line, SNP_SHARED);
+        expect_states(line, "EIII");
+      end
+      "table_rs_ow": begin
+        build_state("OW", line);
+        do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        expect_snooped(1, line, SNP_SHARED);
+        expect_states(line, "SOSI");
+      end
+
+      // ReadUnique
+      "table_ru_inv": begin
+        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC);
+        expect_states(line, "EIII");
+      end
+      "table_ru_sc": begin
+        build_state("SC", line);
+        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC);
+        for (int c = 1; c < 4; c++) expect_snooped(c, line, SNP_INVALID);
+        expect_states(line, "EIII");
+      end
+      "table_ru_uq_dirty": begin
+        build_state("UQ_DIRTY", line);
+        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UD);
+        expect_snooped(1, line, SNP_UNIQUE);
+        expect_states(line, "MIII");
+      end
+      "table_ru_uq_clean": begin
+        build_state("UQ_CLEAN", line);
+        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC);
+        expect_snooped(1, line, SNP_UNIQUE);
+        expect_states(line, "EIII");
+      end
+      "table_ru_uq_miss": begin
+        build_state("UQ_STALE", line);
+        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC);
+        expect_snooped(1, line, SNP_UNIQUE);
+        expect_states(line, "EIII");
+      end
+      "table_ru_ow": begin
+        build_state("OW", line);
+        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UD);
+        expect_snooped(1, line, SNP_UNIQUE);
+        expect_snooped(2, line, SNP_UNIQUE);
+        expect_states(line, "MIII");
+      end
+
+      // Upgrade
+      "table_up_sc": begin
+        build_state("SC_R", line);
+        do_request(0, REQ_UPGRADE, line, END_COMP, GRANT_UC);
+        for (int c = 1; c < 4; c++) expect_snooped(c, line, SNP_INVALID);
+        expect_states(line, "EIII");
+      end
+      "table_up_ow_owner": begin
+        build_state("OW_R", line);
+        do_request(0, REQ_UPGRADE, line, END_COMP, GRANT_UD);
+        expect_snooped(2, line, SNP_INVALID);
+        expect_states(line, "MIII");
+      end
+      "table_up_ow_sharer": begin
+        build_state("OW_S", line);
+        do_request(0, REQ_UPGRADE, line, END_DATA, GRANT_UD);
+        expect_snooped(1, line, SNP_UNIQUE);
+        expect_snooped(2, line, SNP_UNIQUE);
+        expect_states(line, "MIII");
+      end
+      "table_up_uq": begin
+        int first;
+        int second;
+        build_state("SC_R", line);
+        cl[2].drop(line);
+        cl[3].drop(line);
+
+        // Two sharers upgrade at once, so the later one meets UQ
+        first  = cl[1].upgrade(line);
+        second = cl[0].upgrade(line);
+        wait_done(1, first);
+        wait_done(0, second);
+        if (cl[1].results[first].kind == END_COMP) begin
+          expect_result(0, second, END_DATA, GRANT_UD);
+          expect_states(line, "MIII");
+        end else begin
+          expect_result(0, second, END_COMP, GRANT_UC);
+          expect_result(1, first, END_DATA, GRANT_UD);
+          expect_states(line, "IMII");
+        end
+      end
+
+      // WriteBackFull
+      "table_wb_inv": begin
+        build_state("UQ_R", line);
+        do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UD, 1'b1);
+        do_request(1, REQ_WRITE_BACK, line, END_GRANT);
+        do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+      end
+      "table_wb_uq": begin
+        build_state("UQ_R", line);
+        do_request(0, REQ_WRITE_BACK, line, END_GRANT);
+        wait_quiet();
+        rm.check_mem_current(0, line, 0, "WriteBackFull");
+        do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC);
+        expect_not_snooped(0, line);
+      end
+      "table_wb_ow": begin
+        build_state("OW_R", line);
+        do_request(0, REQ_WRITE_BACK, line, END_GRANT);
+        wait_quiet();
+        rm.check_mem_current(0, line, 0, "WriteBackFull");
+        expect_states(line, "IISI");
+        do_request(3, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        expect_not_snooped(2, line);
+      end
+      "table_wb_illegal": begin
+        build_state("SC_R", line);
+        mem_before = rm.mem_read(line);
+        ticket = cl[0].request(REQ_WRITE_BACK, line, 1'b0, FAULT_ILLEGAL_WB);
+        wait_done(0, ticket);
+        expect_result(0, ticket, END_GRANT);
+        wait_quiet();
+        if (rm.mem_read(line) !== mem_before) fail("dirty data of a non-owner was written");
+        expect_states(line, "ISSS");
+      end
+
+      // Evict
+      "table_ev_inv": begin
+        do_request(0, REQ_EVICT, line, END_COMP);
+      end
+      "table_ev_sc": begin
+        build_state("SC_R", line);
+        do_request(0, REQ_EVICT, line, END_COMP);
+        do_request(4, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC);
+        expect_not_snooped(0, line);
+        expect_states(line, "IIII");
+      end
+      "table_ev_uq": begin
+        build_state("UQ_R_CLEAN", line);
+        do_request(0, REQ_EVICT, line, END_COMP);
+        do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+        expect_not_snooped(0, line);
+      end
+      "table_ev_ow_sharer": begin
+        build_state("OW_S", line);
+        do_request(0, REQ_EVICT, line, END_COMP);
+        do_request(3, REQ_READ_UNIQUE, line, END_DATA, GRANT_UD);
+        expect_not_snooped(0, line);
+        expect_states(line, "IIIM");
+      end
+
+      // CleanShared
+      "table_cs_inv": do_request(0, REQ_CLEAN_SHARED, line, END_COMP);
+      "table_cs_sc": begin
+        build_state("SC", line);
+        do_request(0, REQ_CLEAN_SHARED, line, END_COMP);
+        expect_states(line, "ISSS");
+      end
+      "table_cs_uq_dirty": begin
+        build_state("UQ_DIRTY", line);
+        do_request(0, REQ_CLEAN_SHARED, line, END_COMP);
+        expect_snooped(1, line, SNP_CLEAN_SHARED);
+        expect_states(line, "IEII");
+      end
+      "table_cs_ow": begin
+        build_state("OW", line);
+        do_request(0, REQ_CLEAN_SHARED, line, END_COMP);
+        expect_snooped(1, line, SNP_CLEAN_SHARED);
+        expect_states(line, "ISSI");
+      end
+
+      // CleanInvalid
+      "table_ci_inv": do_request(0, REQ_CLEAN_INVALID, line, END_COMP);
+      "table_ci_sc": begin
+        build_state("SC", line);
+        do_request(0, REQ_CLEAN_INVALID, line, END_COMP);
+        for (int c = 1; c < 4; c++) expect_snooped(c, line, SNP_INVALID);
+        expect_states(line, "IIII");
+      end
+      "table_ci_uq_dirty": begin
+        build_state("UQ_DIRTY", line);
+        do_request(0, REQ_CLEAN_INVALID, line, END_COMP);
+        expect_snooped(1, line, SNP_CLEAN_INVALID);
+        expect_states(line, "IIII");
+      end
+      "table_ci_ow": begin
+        build_state("OW", line);
+        do_request(0, REQ_CLEAN_INVALID, line, END_COMP);
+        expect_snooped(1, line, SNP_CLEAN_INVALID);
+        expect_snooped(2, line, SNP_CLEAN_INVALID);
+        expect_states(line, "IIII");
+      end
+
+      // MakeInvalid
+      "table_mi_inv": do_request(0, REQ_MAKE_INVALID, line, END_COMP);
+      "table_mi_sc": begin
+        build_state("SC", line);
+        do_request(0, REQ_MAKE_INVALID, line, END_COMP);
+        for (int c = 1; c < 4; c++) expect_snooped(c, line, SNP_INVALID);
+        expect_states(line, "IIII");
+      end
+      "table_mi_uq_dirty": begin
+        build_state("UQ_DIRTY", line);
+        mem_before = rm.mem_read(line);
+        do_request(0, REQ_MAKE_INVALID, line, END_COMP);
+        expect_snooped(1, line, SNP_INVALID);
+        expect_states(line, "IIII");
+        wait_quiet();
+        if (rm.mem_read(line) !== mem_before) fail("MakeInvalid wrote the discarded data");
+      end
+      "table_mi_ow": begin
+        build_state("OW", line);
+        do_request(0, REQ_MAKE_INVALID, line, END_COMP);
+        expect_snooped(1, line, SNP_INVALID);
+        expect_snooped(2, line, SNP_INVALID);
+        expect_states(line, "IIII");
+      end
+
+      // Maintenance from the owner of an OW line
+      "table_cs_ow_owner": begin
+        build_state("OW_R", line);
+        do_request(0, REQ_CLEAN_SHARED, line, END_COMP);
+        expect_snooped(0, line, SNP_CLEAN_SHARED);
+        expect_states(line, "SISI");
+      end
+      "table_ci_ow_owner": begin
+        build_state("OW_R", line);
+        do_request(0, REQ_CLEAN_INVALID, line, END_COMP);
+        expect_snooped(0, line, SNP_CLEAN_INVALID);
+        expect_snooped(2, line, SNP_CLEAN_INVALID);
+        expect_states(line, "IIII");
+      end
+      "table_mi_ow_owner": begin
+        build_state("OW_R", line);
+        do_request(0, REQ_MAKE_INVALID, line, END_COMP);
+        expect_snooped(0, line, SNP_INVALID);
+        expect_snooped(2, line, SNP_INVALID);
+        expect_states(line, "IIII");
+      end
+
+      // Requests illegal against the snoop filter change nothing
+      "table_illegal_owner": begin
+        build_state("OW_R", line);
+        snoops = cl[2].snoops_seen;
+        for (int i = 0; i < 3; i++) begin
+          logic [3:0] op;
+          op = i == 0 ? 4'(REQ_READ_SHARED) : (i == 1 ? 4'(REQ_READ_UNIQUE) : 4'(REQ_EVICT));
+          ticket = cl[0].request(op, line, 1'b0, FAULT_ILLEGAL_REQ);
+          wait_done(0, ticket);
+          expect_result(0, ticket, END_ERROR, GRANT_I, ERR_ILLEGAL);
+          expect_syndrome(SYN_ILLEGAL, ERR_ILLEGAL, 0, -1, line);
+        end
+        if (cl[2].snoops_seen != snoops) fail("an illegal request snooped a sharer");
+        expect_states(line, "OIS");
+        do_request(3, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        expect_snooped(0, line, SNP_SHARED);
+        expect_states(line, "OISS");
+      end
+
+      default: fail($sformatf("unknown test %s", table_name));
+    endcase
+
+    wait_quiet();
+    check_syndromes();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Corner cases
+  // ==========================================================================
+
+  // Scrub queries at the highest rate on two sets that every cluster uses
+  task automatic test_scrub_crossing();
+    make_pool(2, 6, 1, 1);
+    reg_write(REG_SCRUB_INTERVAL, 32'd1);
+    reg_write(REG_CTRL, 32'h1);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].silent_drop_pct = 60;
+      cl[c].issue_pct       = 4;
+    end
+    join_clusters(CL_ALL);
+    random_setup(800);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    begin
+      logic [31:0] probes;
+      logic [31:0] clears;
+      reg_read(REG_CNT_PROBES, probes);
+      reg_read(REG_CNT_CLEARS, clears);
+      $display("SCRUB probes %0d clears %0d queries %0d", probes, clears, cov_count[EV_SNP_QUERY]);
+    end
+    if (cov_count[EV_SNP_QUERY_CROSSING] == 0) fail("no scrub query met a request of its line");
+    pass();
+  endtask
+
+  // Stale bits of silently dropped lines are found and cleared by the walk
+  task automatic test_scrub_stale();
+    logic [31:0] clears;
+    make_pool(4, 2, 1, 1);
+    join_clusters(CL_ALL);
+    foreach (pool[i]) begin
+      do_request(1, REQ_READ_SHARED, pool[i], END_DATA, GRANT_UC);
+      do_request(2, REQ_READ_SHARED, pool[i], END_DATA, GRANT_SC);
+      cl[1].drop(pool[i]);
+      cl[2].drop(pool[i]);
+    end
+    foreach (pool[i]) begin
+      cl[1].last_snoop.delete(pool[i]);
+      cl[2].last_snoop.delete(pool[i]);
+    end
+    reg_write(REG_SCRUB_INTERVAL, 32'd1);
+    reg_write(REG_CTRL, 32'h1);
+    cycles(4 * SF_SETS);
+    reg_write(REG_CTRL, 32'h0);
+    reg_read(REG_CNT_CLEARS, clears);
+    $display("SCRUB clears %0d queries %0d", clears, cov_count[EV_SNP_QUERY]);
+    foreach (pool[i]) begin
+      expect_snooped(1, pool[i], SNP_QUERY);
+      expect_snooped(2, pool[i], SNP_QUERY);
+    end
+    if (clears < 2 * pool.size()) fail($sformatf("scrubber cleared %0d stale bits of %0d", clears,
+                                                 2 * pool.size()));
+
+    // Cleared bits are not snooped again
+    foreach (pool[i]) begin
+      cl[1].last_snoop.delete(pool[i]);
+      cl[2].last_snoop.delete(pool[i]);
+      do_request(3, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC);
+      expect_not_snooped(1, pool[i]);
+      expect_not_snooped(2, pool[i]);
+    end
+    wait_quiet();
+    pass();
+  endtask
+
+  // One set with twice as many lines as ways forces victims with live
+  // transactions on the set
+  task automatic test_sf_victim();
+    pool.delete();
+    for (int tag = 0; tag < 2 * SF_WAYS; tag++) pool.push_back(line_at(77, tag));
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].pool        = pool;
+      cl[c].issue_pct   = 50;
+      cl[c].cache_lines = SF_WAYS;
+    end
+    join_clusters(CL_ALL);
+    random_setup(600);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    if (cov_count[EV_BACK_INVALIDATION] == 0) fail("no back-invalidation seen");
+    pass();
+  endtask
+
+  // Cluster 5 is fenced while it owns dirty lines; the lines answer error 8
+  // until MakeInvalid, which leaves the memory value
+  task automatic test_fence_dirty_lines();
+    int ticket;
+    make_pool(1, 8);
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+    for (int i = 0; i < 3; i++) do_request(5, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
+    do_request(5, REQ_READ_SHARED, pool[3], END_DATA, GRANT_UC);
+    cl[5].silent = 1'b1;
+
+    // The first read waits on the silent owner and ends the wait by the fence
+    ticket = cl[0].read_shared(pool[0]);
+    wait_done(0, ticket);
+    expect_result(0, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    if (cl[5].fences == 0) fail("silent owner not fenced");
+    for (int i = 0; i < 4; i++) begin
+      ticket = cl[1].read_unique(pool[i], 1'b0);
+      wait_done(1, ticket);
+      expect_result(1, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    end
+    do_request(2, REQ_EVICT, pool[1], END_COMP);
+
+    // MakeInvalid clears the poison
+    for (int i = 0; i < 4; i++) begin
+      do_request(2, REQ_MAKE_INVALID, pool[i], END_COMP);
+      do_request(3, REQ_READ_SHARED, pool[i], END_DATA, GRANT_UC);
+    end
+    wait_quiet();
+    check_syndrome_source(SYN_FENCE, 5);
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Throughput
+  // ==========================================================================
+
+  task automatic test_throughput();
+    longint start_cycle;
+    longint start_beats;
+    real    lines_per_cycle;
+    make_pool(64, 8, 0);
+    u_mem.fixed_latency = 1'b1;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].issue_pct       = 100;
+      cl[c].max_outstanding = 16;
+      cl[c].cache_lines     = 64;
+      cl[c].cmo_pct         = 0;
+      cl[c].snoop_delay_max = 0;
+    end
+    join_clusters(CL_ALL);
+    random_setup(100000);
+    cycles(2000);
+    start_cycle = cycle;
+    start_beats = data_beats;
+    cycles(5000);
+    lines_per_cycle = real'(data_beats - start_beats) / BEATS / real'(cycle - start_cycle);
+    $display("THROUGHPUT %0.3f lines per cycle", lines_per_cycle);
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].ops_left = 0;
+    wait_idle(CL_ALL);
+    wait_quiet();
+    if (lines_per_cycle < 0.425) begin
+      fail($sformatf("throughput %0.3f lines per cycle, the target is 0.425", lines_per_cycle));
+    end
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Directed cases of the protocol model
+  // ==========================================================================
+
+  task automatic wait_fenced(int cluster, int limit = 5000);
+    longint start;
+    start = cycle;
+    while (cl[cluster].fences == 0) begin
+      cycles(1);
+      if (cycle - start > limit) fail($sformatf("cluster %0d not fenced", cluster));
+    end
+  endtask
+
+  task automatic wait_walk_done();
+    logic [31:0] status;
+    do begin
+      cycles(16);
+      reg_read(REG_STATUS, status);
+    end while (status[STATUS_WALK_BUSY]);
+  endtask
+
+  // The last sharer of a poisoned line evicts it; the poison stays
+  task automatic test_case_poison_last_sharer();
+    line_key_t line;
+    int        ticket;
+    make_pool(1, 4);
+    line = pool[0];
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+    do_request(5, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    cl[5].silent = 1'b1;
+    ticket = cl[2].read_shared(line);
+    wait_done(2, ticket);
+    expect_result(2, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(5);
+    wait_walk_done();
+    do_request(1, REQ_EVICT, line, END_COMP);
+    ticket = cl[3].read_shared(line);
+    wait_done(3, ticket);
+    expect_result(3, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    do_request(3, REQ_MAKE_INVALID, line, END_COMP);
+    do_request(3, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
+
+  // Every way of a set poisoned: a new line of the set gets error 10
+  task automatic test_case_poison_full_set();
+    line_key_t new_line;
+    int        ticket;
+    pool.delete();
+    for (int tag = 0; tag < SF_WAYS; tag++) pool.push_back(line_at(91, tag));
+    new_line = line_at(91, SF_WAYS + 3);
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+    cl[5].cache_lines = 2 * SF_WAYS;
+    foreach (pool[i]) do_request(5, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
+    cl[5].silent = 1'b1;
+    ticket = cl[1].read_shared(pool[0]);
+    wait_done(1, ticket);
+    expect_result(1, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(5);
+    wait_walk_done();
+    check_syndromes();
+    ticket = cl[1].read_shared(new_line);
+    wait_done(1, ticket);
+    expect_result(1, ticket, END_ERROR, GRANT_I, ERR_SET_FULL);
+    do_request(2, REQ_MAKE_INVALID, pool[3], END_COMP);
+    do_request(1, REQ_READ_SHARED, new_line, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
+
+  // The requester is fenced between its shared grant and CompAck
+  task automatic test_case_fence_shared_requester(bit dirty);
+    line_key_t line;
+    int        ticket;
+    make_pool(1, 4);
+    line = pool[0];
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+    if (dirty) do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    else do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+    cl[5].silent_after_read = 1'b1;
+    do_request(5, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    wait_fenced(5);
+    expect_state(1, line, dirty ? CL_O : CL_S);
+    do_request(2, REQ_READ_UNIQUE, line, END_DATA, dirty ? GRANT_UD : GRANT_UC);
+    expect_snooped(1, line, dirty ? SNP_UNIQUE : SNP_INVALID);
+    expect_state(1, line, CL_I);
+    wait_quiet();
+    pass();
+  endtask
+
+  // An upgrading sharer of an OW line is fenced before its CompAck
+  task automatic test_case_upgrade_sharer_fenced();
+    line_key_t line;
+    int        ticket;
+    make_pool(1, 4);
+    line = pool[0];
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+    do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    do_request(5, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    cl[5].silent_after_read = 1'b1;
+    do_request(5, REQ_UPGRADE, line, END_DATA, GRANT_UD);
+    expect_snooped(1, line, SNP_UNIQUE);
+    wait_fenced(5);
+    ticket = cl[2].read_shared(line);
+    wait_done(2, ticket);
+    expect_result(2, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_quiet();
+    pass();
+  endtask
+
+  // Back-invalidation of a dirty line whose owner times out
+  task automatic test_case_binv_owner_timeout();
+    line_key_t owned;
+    line_key_t others[$];
+    line_key_t new_line;
+    int        ticket;
+    owned = line_at(93, 0);
+    for (int tag = 1; tag < SF_WAYS; tag++) others.push_back(line_at(93, tag));
+    new_line = line_at(93, SF_WAYS + 1);
+    make_pool(1, 4);
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+
+    // The UQ line is the oldest and the other ways hold OW lines, so the
+    // UQ line is the victim
+    do_request(5, REQ_READ_UNIQUE, owned, END_DATA, GRANT_UC, 1'b1);
+    cl[1].cache_lines = 2 * SF_WAYS;
+    cl[2].cache_lines = 2 * SF_WAYS;
+    foreach (others[i]) begin
+      do_request(1, REQ_READ_UNIQUE, others[i], END_DATA, GRANT_UC, 1'b1);
+      do_request(2, REQ_READ_SHARED, others[i], END_DATA, GRANT_SC);
+    end
+    cl[5].silent = 1'b1;
+
+    ticket = cl[3].read_shared(new_line);
+    wait_done(3, ticket);
+    if (cl[3].results[ticket].kind != END_DATA && cl[3].results[ticket].err != ERR_SET_FULL) begin
+      fail("request behind the back-invalidation neither served nor refused as set full");
+    end
+    wait_fenced(5);
+    ticket = cl[4].read_shared(owned);
+    wait_done(4, ticket);
+    expect_result(4, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task automatic run_test(string name);
+    case (name)
+      "smoke_read_miss":     test_smoke_read_miss();
+      "write_back":          test_write_back();
+      "miss_latency":        test_miss_latency();
+      "ingress_errors":      test_ingress_errors();
+      "dup_id_full_load":    test_dup_id_full_load();
+      "axi_backpressure":    test_axi_backpressure();
+      "credit_backpressure": test_credit_backpressure();
+      "join_leave":          test_join_leave();
+      "reset_mid_traffic":   test_reset_mid_traffic();
+      "random_mix":          test_random_mix();
+      "silent_cluster":      test_silent_cluster();
+      "registers":           test_registers();
+      "scrub_crossing":      test_scrub_crossing();
+      "sf_victim":           test_sf_victim();
+      "scrub_stale":         test_scrub_stale();
+      "fence_dirty_lines":   test_fence_dirty_lines();
+      "throughput":          test_throughput();
+      "case_poison_last_sharer":       test_case_poison_last_sharer();
+      "case_poison_full_set":          test_case_poison_full_set();
+      "case_fence_shared_clean":       test_case_fence_shared_requester(1'b0);
+      "case_fence_shared_dirty":       test_case_fence_shared_requester(1'b1);
+      "case_upgrade_sharer_fenced":    test_case_upgrade_sharer_fenced();
+      "case_binv_owner_timeout":       test_case_binv_owner_timeout();
+      default: begin
+        if (name.substr(0, 5) == "table_") test_table(name);
+        else fail($sformatf("unknown test %s", name));
+      end
+    endcase
+  endtask

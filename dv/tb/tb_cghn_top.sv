@@ -1,0 +1,533 @@
+// ============================================================================
+// tb_cghn_top.sv : top-level testbench of the home node
+// ============================================================================
+
+module tb_cghn_top;
+
+  import cghn_pkg::*;
+  import cghn_tb_pkg::*;
+  import cghn_ref_pkg::*;
+  import cghn_cluster_pkg::*;
+
+  localparam int CL_ALL      = (1 << N_CLUSTERS) - 1;
+  localparam int INIT_CYCLES = SF_SETS / 4;
+  localparam int MISS_TARGET = 6;
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+
+  logic                  clk;
+  logic                  rst_n;
+  inst_t                 soc_hn_instance;
+
+  cl_vec_t               cl_hn_coh_req;
+  cl_vec_t               hn_cl_coh_ack;
+  cl_vec_t               cl_hn_req_valid;
+  req_flit_t             cl_hn_req_flit    [N_CLUSTERS];
+  cl_vec_t               hn_cl_req_credit;
+  cl_vec_t               cl_hn_srsp_valid;
+  srsp_flit_t            cl_hn_srsp_flit   [N_CLUSTERS];
+  cl_vec_t               hn_cl_srsp_credit;
+  cl_vec_t               cl_hn_wdat_valid;
+  wdat_flit_t            cl_hn_wdat_flit   [N_CLUSTERS];
+  cl_vec_t               hn_cl_wdat_credit;
+  cl_vec_t               hn_cl_snp_valid;
+  snp_flit_t             hn_cl_snp_flit    [N_CLUSTERS];
+  cl_vec_t               cl_hn_snp_credit;
+  cl_vec_t               hn_cl_rsp_valid;
+  rsp_flit_t             hn_cl_rsp_flit    [N_CLUSTERS];
+  cl_vec_t               cl_hn_rsp_credit;
+  cl_vec_t               hn_cl_dat_valid;
+  dat_flit_t             hn_cl_dat_flit    [N_CLUSTERS];
+  cl_vec_t               cl_hn_dat_credit;
+
+  logic                  hn_axi_arvalid;
+  logic                  axi_hn_arready;
+  logic [  AXI_ID_W-1:0] hn_axi_arid;
+  addr_t                 hn_axi_araddr;
+  logic [           7:0] hn_axi_arlen;
+  logic [           2:0] hn_axi_arsize;
+  logic [           1:0] hn_axi_arburst;
+  logic                  axi_hn_rvalid;
+  logic                  hn_axi_rready;
+  logic [  AXI_ID_W-1:0] axi_hn_rid;
+  data_t                 axi_hn_rdata;
+  logic [           1:0] axi_hn_rresp;
+  logic                  axi_hn_rlast;
+  logic                  hn_axi_awvalid;
+  logic                  axi_hn_awready;
+  logic [  AXI_ID_W-1:0] hn_axi_awid;
+  addr_t                 hn_axi_awaddr;
+  logic [           7:0] hn_axi_awlen;
+  logic [           2:0] hn_axi_awsize;
+  logic [           1:0] hn_axi_awburst;
+  logic                  hn_axi_wvalid;
+  logic                  axi_hn_wready;
+  data_t                 hn_axi_wdata;
+  logic [  DATA_W/8-1:0] hn_axi_wstrb;
+  logic                  hn_axi_wlast;
+  logic                  axi_hn_bvalid;
+  logic                  hn_axi_bready;
+  logic [  AXI_ID_W-1:0] axi_hn_bid;
+  logic [           1:0] axi_hn_bresp;
+
+  logic                  apb_hn_psel;
+  logic                  apb_hn_penable;
+  logic                  apb_hn_pwrite;
+  logic [APB_ADDR_W-1:0] apb_hn_paddr;
+  logic [APB_DATA_W-1:0] apb_hn_pwdata;
+  logic [APB_DATA_W-1:0] hn_apb_prdata;
+  logic                  hn_apb_pready;
+  logic                  hn_apb_pslverr;
+  logic                  hn_soc_irq;
+
+  // ==========================================================================
+  // Clock, cycle count and watchdog
+  // ==========================================================================
+
+  longint watchdog_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycles) ref_model().fail($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  // ==========================================================================
+  // Design and models
+  // ==========================================================================
+
+  assign soc_hn_instance = strap;
+
+  cghn_top u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .soc_hn_instance  (soc_hn_instance),
+      .cl_hn_coh_req    (cl_hn_coh_req),
+      .hn_cl_coh_ack    (hn_cl_coh_ack),
+      .cl_hn_req_valid  (cl_hn_req_valid),
+      .cl_hn_req_flit   (cl_hn_req_flit),
+      .hn_cl_req_credit (hn_cl_req_credit),
+      .cl_hn_srsp_valid (cl_hn_srsp_valid),
+      .cl_hn_srsp_flit  (cl_hn_srsp_flit),
+      .hn_cl_srsp_credit(hn_cl_srsp_credit),
+      .cl_hn_wdat_valid (cl_hn_wdat_valid),
+      .cl_hn_wdat_flit  (cl_hn_wdat_flit),
+      .hn_cl_wdat_credit(hn_cl_wdat_credit),
+      .hn_cl_snp_valid  (hn_cl_snp_valid),
+      .hn_cl_snp_flit   (hn_cl_snp_flit),
+      .cl_hn_snp_credit (cl_hn_snp_credit),
+      .hn_cl_rsp_valid  (hn_cl_rsp_valid),
+      .hn_cl_rsp_flit   (hn_cl_rsp_flit),
+      .cl_hn_rsp_credit (cl_hn_rsp_credit),
+      .hn_cl_dat_valid  (hn_cl_dat_valid),
+      .hn_cl_dat_flit   (hn_cl_dat_flit),
+      .cl_hn_dat_credit (cl_hn_dat_credit),
+      .hn_axi_arvalid   (hn_axi_arvalid),
+      .axi_hn_arready   (axi_hn_arready),
+      .hn_axi_arid      (hn_axi_arid),
+      .hn_axi_araddr    (hn_axi_araddr),
+      .hn_axi_arlen     (hn_axi_arlen),
+      .hn_axi_arsize    (hn_axi_arsize),
+      .hn_axi_arburst   (hn_axi_arburst),
+      .axi_hn_rvalid    (axi_hn_rvalid),
+      .hn_axi_rready    (hn_axi_rready),
+      .axi_hn_rid       (axi_hn_rid),
+      .axi_hn_rdata     (axi_hn_rdata),
+      .axi_hn_rresp     (axi_hn_rresp),
+      .axi_hn_rlast     (axi_hn_rlast),
+      .hn_axi_awvalid   (hn_axi_awvalid),
+      .axi_hn_awready   (axi_hn_awready),
+      .hn_axi_awid      (hn_axi_awid),
+      .hn_axi_awaddr    (hn_axi_awaddr),
+      .hn_axi_awlen     (hn_axi_awlen),
+      .hn_axi_awsize    (hn_axi_awsize),
+      .hn_axi_awburst   (hn_axi_awburst),
+      .hn_axi_wvalid    (hn_axi_wvalid),
+      .axi_hn_wready    (axi_hn_wready),
+      .hn_axi_wdata     (hn_axi_wdata),
+      .hn_axi_wstrb     (hn_axi_wstrb),
+      .hn_axi_wlast     (hn_axi_wlast),
+      .axi_hn_bvalid    (axi_hn_bvalid),
+      .hn_axi_bready    (hn_axi_bready),
+      .axi_hn_bid       (axi_hn_bid),
+      .axi_hn_bresp     (axi_hn_bresp),
+      .apb_hn_psel      (apb_hn_psel),
+      .apb_hn_penable   (apb_hn_penable),
+      .apb_hn_pwrite    (apb_hn_pwrite),
+      .apb_hn_paddr     (apb_hn_paddr),
+      .apb_hn_pwdata    (apb_hn_pwdata),
+      .hn_apb_prdata    (hn_apb_prdata),
+      .hn_apb_pready    (hn_apb_pready),
+      .hn_apb_pslverr   (hn_apb_pslverr),
+      .hn_soc_irq       (hn_soc_irq)
+  );
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
+    cghn_cluster_model #(
+        .CLUSTER(c)
+    ) u_cluster (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cl_hn_coh_req    (cl_hn_coh_req[c]),
+        .hn_cl_coh_ack    (hn_cl_coh_ack[c]),
+        .cl_hn_req_valid  (cl_hn_req_valid[c]),
+        .cl_hn_req_flit   (cl_hn_req_flit[c]),
+        .hn_cl_req_credit (hn_cl_req_credit[c]),
+        .cl_hn_srsp_valid (cl_hn_srsp_valid[c]),
+        .cl_hn_srsp_flit  (cl_hn_srsp_flit[c]),
+        .hn_cl_srsp_credit(hn_cl_srsp_credit[c]),
+        .cl_hn_wdat_valid (cl_hn_wdat_valid[c]),
+        .cl_hn_wdat_flit  (cl_hn_wdat_flit[c]),
+        .hn_cl_wdat_credit(hn_cl_wdat_credit[c]),
+        .hn_cl_snp_valid  (hn_cl_snp_valid[c]),
+        .hn_cl_snp_flit   (hn_cl_snp_flit[c]),
+        .cl_hn_snp_credit (cl_hn_snp_credit[c]),
+        .hn_cl_rsp_valid  (hn_cl_rsp_valid[c]),
+        .hn_cl_rsp_flit   (hn_cl_rsp_flit[c]),
+        .cl_hn_rsp_credit (cl_hn_rsp_credit[c]),
+        .hn_cl_dat_valid  (hn_cl_dat_valid[c]),
+        .hn_cl_dat_flit   (hn_cl_dat_flit[c]),
+        .cl_hn_dat_credit (cl_hn_dat_credit[c])
+    );
+  end
+
+  cghn_axi_mem u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hn_axi_arvalid(hn_axi_arvalid),
+      .axi_hn_arready(axi_hn_arready),
+      .hn_axi_arid   (hn_axi_arid),
+      .hn_axi_araddr (hn_axi_araddr),
+      .hn_axi_arlen  (hn_axi_arlen),
+      .hn_axi_arsize (hn_axi_arsize),
+      .hn_axi_arburst(hn_axi_arburst),
+      .axi_hn_rvalid (axi_hn_rvalid),
+      .hn_axi_rready (hn_axi_rready),
+      .axi_hn_rid    (axi_hn_rid),
+      .axi_hn_rdata  (axi_hn_rdata),
+      .axi_hn_rresp  (axi_hn_rresp),
+      .axi_hn_rlast  (axi_hn_rlast),
+      .hn_axi_awvalid(hn_axi_awvalid),
+      .axi_hn_awready(axi_hn_awready),
+      .hn_axi_awid   (hn_axi_awid),
+      .hn_axi_awaddr (hn_axi_awaddr),
+      .hn_axi_awlen  (hn_axi_awlen),
+      .hn_axi_awsize (hn_axi_awsize),
+      .hn_axi_awburst(hn_axi_awburst),
+      .hn_axi_wvalid (hn_axi_wvalid),
+      .axi_hn_wready (axi_hn_wready),
+      .hn_axi_wdata  (hn_axi_wdata),
+      .hn_axi_wstrb  (hn_axi_wstrb),
+      .hn_axi_wlast  (hn_axi_wlast),
+      .axi_hn_bvalid (axi_hn_bvalid),
+      .hn_axi_bready (hn_axi_bready),
+      .axi_hn_bid    (axi_hn_bid),
+      .axi_hn_bresp  (axi_hn_bresp)
+  );
+
+  cghn_apb_driver u_apb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_hn_psel   (apb_hn_psel),
+      .apb_hn_penable(apb_hn_penable),
+      .apb_hn_pwrite (apb_hn_pwrite),
+      .apb_hn_paddr  (apb_hn_paddr),
+      .apb_hn_pwdata (apb_hn_pwdata),
+      .hn_apb_prdata (hn_apb_prdata),
+      .hn_apb_pready (hn_apb_pready),
+      .hn_apb_pslverr(hn_apb_pslverr)
+  );
+
+  cghn_tb_checker u_checker (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cl_hn_coh_req    (cl_hn_coh_req),
+      .hn_cl_coh_ack    (hn_cl_coh_ack),
+      .cl_hn_req_valid  (cl_hn_req_valid),
+      .hn_cl_req_credit (hn_cl_req_credit),
+      .hn_cl_srsp_credit(hn_cl_srsp_credit),
+      .hn_cl_wdat_credit(hn_cl_wdat_credit),
+      .hn_cl_snp_valid  (hn_cl_snp_valid),
+      .hn_cl_rsp_valid  (hn_cl_rsp_valid),
+      .hn_cl_dat_valid  (hn_cl_dat_valid),
+      .hn_axi_arvalid   (hn_axi_arvalid),
+      .hn_axi_awvalid   (hn_axi_awvalid),
+      .hn_axi_wvalid    (hn_axi_wvalid),
+      .hn_axi_rready    (hn_axi_rready),
+      .hn_axi_bready    (hn_axi_bready),
+      .hn_apb_pready    (hn_apb_pready),
+      .hn_soc_irq       (hn_soc_irq)
+  );
+
+  // ==========================================================================
+  // Measurements
+  // ==========================================================================
+
+  // Miss latency: cycle of the first REQ of cluster 0 to the first arvalid
+  bit     measure_miss = 1'b0;
+  longint miss_req_cycle = -1;
+  longint miss_ar_cycle = -1;
+
+  always @(posedge clk) begin
+    if (measure_miss) begin
+      if (cl_hn_req_valid[0] && miss_req_cycle < 0) miss_req_cycle = cycle;
+      if (hn_axi_arvalid === 1'b1 && miss_req_cycle >= 0 && miss_ar_cycle < 0) begin
+        miss_ar_cycle = cycle;
+      end
+    end
+  end
+
+  // Lines moved on DAT and WDAT
+  longint data_beats = 0;
+
+  always @(posedge clk) begin
+    data_beats += $countones(hn_cl_dat_valid) + $countones(cl_hn_wdat_valid);
+  end
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+
+  cghn_cluster    cl        [N_CLUSTERS];
+  cghn_ref_model  rm;
+  string          test_name;
+  line_key_t      pool      [$];
+
+  function automatic void fail(string msg);
+    rm.fail(msg);
+  endfunction
+
+  task automatic cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_block(int count = 5);
+    rst_n = 1'b0;
+    cycles(count);
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Line of the pool at a snoop filter set and tag
+  function automatic line_key_t line_at(int set, int tag);
+    return line_key_t'(32'h0001_0000 + set + tag * SF_SETS);
+  endfunction
+
+  // Lines in a few sets, several tags each, shared by every cluster
+  function automatic void make_pool(int sets, int tags, int first_set = 16, int stride = 37);
+    pool.delete();
+    for (int set = 0; set < sets; set++) begin
+      for (int tag = 0; tag < tags; tag++) pool.push_back(line_at(first_set + set * stride, tag));
+    end
+    foreach (cl[c]) cl[c].pool = pool;
+  endfunction
+
+  task automatic wait_until_joined(int mask, int limit = 20000);
+    longint start;
+    bit     all;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      all = 1'b1;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (mask[c] && !(cl[c].joined() && cl[c].req_count == REQ_CREDITS &&
+                         cl[c].srsp_count == SRSP_CREDITS && cl[c].wdat_count == WDAT_CREDITS)) begin
+          all = 1'b0;
+        end
+      end
+      if (cycle - start > limit) fail($sformatf("clusters %b not joined after %0d cycles", mask,
+                                                limit));
+    end while (!all);
+  endtask
+
+  task automatic join_clusters(int mask);
+    for (int c = 0; c < N_CLUSTERS; c++) if (mask[c]) cl[c].coh_join();
+    wait_until_joined(mask);
+  endtask
+
+  task automatic wait_done(int cluster, int ticket, int limit = 20000);
+    longint start;
+    start = cycle;
+    while (!cl[cluster].done(ticket)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("cluster %0d request %0d not answered after %0d cycles", cluster, ticket,
+                       limit));
+      end
+    end
+  endtask
+
+  task automatic wait_idle(int mask, int limit = 200000);
+    longint start;
+    bit     all;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      all = 1'b1;
+      for (int c = 0; c < N_CLUSTERS; c++) if (mask[c] && !cl[c].idle()) all = 1'b0;
+      if (cycle - start > limit) begin
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          $display("cluster %0d: txns %0d wbb %0d req_q %0d srsp_q %0d wdat_q %0d snoops %0d ops %0d",
+                   c, cl[c].txns.size(), cl[c].wbb_state.size(), cl[c].req_q.size(),
+                   cl[c].srsp_q.size(), cl[c].wdat_q.size(), cl[c].snoops.size(),
+                   cl[c].ops_left);
+        end
+        fail($sformatf("clusters %b not idle after %0d cycles", mask, limit));
+      end
+    end while (!all);
+  endtask
+
+  // Nothing on the memory port for a while
+  task automatic wait_quiet(int limit = 20000);
+    longint start;
+    start = cycle;
+    while (!(u_mem.quiet() && cycle - u_mem.last_activity > 64)) begin
+      @(posedge clk);
+      if (cycle - start > limit) fail("memory port not quiet");
+    end
+  endtask
+
+  function automatic void expect_result(int cluster, int ticket, end_kind_e kind,
+                                        grant_e grant = GRANT_I, err_e err = ERR_NONE);
+    result_t result;
+    result = cl[cluster].results[ticket];
+    if (result.kind != kind || (kind == END_DATA && result.grant != grant) ||
+        (kind == END_COMP && grant != GRANT_I && result.grant != grant) ||
+        (kind == END_ERROR && result.err != err)) begin
+      fail($sformatf("cluster %0d request %0d ended %s grant %s err %0d, expected %s grant %s err %0d",
+                     cluster, ticket, result.kind.name(), result.grant.name(), result.err,
+                     kind.name(), grant.name(), err));
+    end
+  endfunction
+
+  task automatic do_request(int cluster, logic [3:0] op, line_key_t line, end_kind_e kind,
+                            grant_e grant = GRANT_I, bit store_after = 1'b0);
+    int ticket;
+    ticket = cl[cluster].request(op, line, store_after);
+    wait_done(cluster, ticket);
+    expect_result(cluster, ticket, kind, grant);
+  endtask
+
+  function automatic void expect_state(int cluster, line_key_t line, cl_state_e state);
+    if (cl[cluster].state_of(line) != state) begin
+      fail($sformatf("cluster %0d holds line %h as %s, expected %s", cluster, line,
+                     state_name(cl[cluster].state_of(line)), state_name(state)));
+    end
+  endfunction
+
+  function automatic void random_setup(int unsigned ops);
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].start_random(ops);
+  endfunction
+
+  function automatic void report();
+    int covered;
+    covered = 0;
+    for (int e = 0; e < EV_NUM; e++) if (cov_count[e] != 0) covered++;
+    $display("STATS cycles %0d data_checks %0d lost_skips %0d axi_reads %0d axi_writes %0d",
+             cycle, rm.data_checks, rm.lost_skips, u_mem.read_count, u_mem.write_count);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      $display("STATS cluster %0d lines_read %0d written_back %0d snoops %0d fences %0d", c,
+               cl[c].lines_read, cl[c].lines_written_back, cl[c].snoops_seen, cl[c].fences);
+    end
+    $display("COVER events %0d of %0d", covered, EV_NUM);
+    for (int e = 0; e < EV_NUM; e++) begin
+      cov_event_e event_kind;
+      event_kind = cov_event_e'(e);
+      $display("COVER %s %0d", event_kind.name(), cov_count[e]);
+    end
+  endfunction
+
+  task automatic pass();
+    rm.check_all();
+    rm.check_memory_final();
+    report();
+    if (rm.errors != 0) fail("errors were reported");
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    u_apb.read(addr, data, slverr);
+    if (slverr) fail($sformatf("APB read of register %h got pslverr", addr));
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+    logic slverr;
+    u_apb.write(addr, data, slverr);
+    if (slverr) fail($sformatf("APB write of register %h got pslverr", addr));
+  endtask
+
+  function automatic int coh_field(logic [31:0] state0, logic [31:0] state1, int cluster);
+    logic [31:0] word;
+    word = cluster < 8 ? state0 : state1;
+    return int'(word[(cluster%8)*4+:3]);
+  endfunction
+
+  task automatic read_coh_state(int cluster, output int state);
+    logic [31:0] word;
+    reg_read(cluster < 8 ? REG_COH_STATE0 : REG_COH_STATE1, word);
+    state = int'(word[(cluster%8)*4+:3]);
+  endtask
+
+  // Pops the oldest syndrome entry and compares it. A negative identifier
+  // is not compared.
+  task automatic check_syndrome(synd_src_e source, err_e err, int cluster, int ident,
+                                line_key_t line);
+    logic [31:0] status;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_SYND_VALID]) begin
+      fail($sformatf("syndrome log empty, expected source %0d error %0d of cluster %0d", source,
+                     err, cluster));
+    end
+    reg_read(REG_SYND0, word0);
+    reg_read(REG_SYND1, word1);
+    reg_write(REG_SYND_POP, 32'h0);
+    if (word0[31:28] != source || word0[27:24] != err || word0[23:20] != cluster ||
+        (ident >= 0 && word0[13:8] != ident[5:0]) || word1 != line) begin
+      fail($sformatf({"syndrome %h %h, expected source %0d error %0d cluster %0d ident %0d ",
+                      "line %h"}, word0, word1, source, err, cluster, ident, line));
+    end
+  endtask
+
+  `include "cghn_tests.svh"
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    int owner_cmo;
+    int mem_latency;
+    rm = ref_model();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_read_miss";
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400000;
+    void'($urandom(tb_seed()));
+    rst_n = 1'b0;
+    #1;
+    foreach (cl[c]) cl[c] = clusters[c];
+    if ($value$plusargs("owner_cmo=%d", owner_cmo)) foreach (cl[c]) cl[c].owner_cmo_on = owner_cmo != 0;
+    if ($value$plusargs("mem_latency=%d", mem_latency)) begin
+      u_mem.latency_min = mem_latency;
+      u_mem.latency_max = mem_latency;
+    end
+    $display("TEST %s seed %0d clusters %0d sets %0d ways %0d tracker %0d", test_name, tb_seed(),
+             N_CLUSTERS, SF_SETS, SF_WAYS, TRK_DEPTH);
+    reset_block();
+    run_test(test_name);
+  end
+
+endmodule
