@@ -40,9 +40,9 @@ module cghn_fen_synd
   localparam logic [COUNT_W-1:0] ONE_ENTRY = COUNT_W'(1);
 
   logic    [  SLOTS-1:0] slot_valid_q;
-  synd_t                 slot_q          [     SLOTS];
+  synd_t                 slot_q            [     SLOTS];
   logic    [  SLOTS-1:0] slot_in_valid;
-  synd_t                 slot_in         [     SLOTS];
+  synd_t                 slot_in           [     SLOTS];
   logic    [  SLOTS-1:0] slot_ready;
   logic    [  SLOTS-1:0] grant;
   logic    [ SLOT_W-1:0] grant_index;
@@ -52,30 +52,43 @@ module cghn_fen_synd
   logic                  fifo_pop;
   logic    [COUNT_W-1:0] fifo_count;
   cl_vec_t               fence_pending_q;
-  logic    [CAUSE_W-1:0] fence_cause_q   [N_CLUSTERS];
+  logic    [CAUSE_W-1:0] fence_cause_q     [N_CLUSTERS];
+  cl_vec_t               timeout_pending_q;
+  cl_vec_t               log_pending;
   cl_vec_t               fence_pick;
   cl_t                   fence_cluster;
+  logic                  log_timeout;
 
   // ==========================================================================
   // Fence entries
   // ==========================================================================
 
-  // Each fence is kept per cluster until logged, with the units that timed out
+  // Each fence is kept per cluster until logged, with the units that timed
+  // out. A timeout of a write-data, CompAck or credit wait is logged first as
+  // a timeout entry, because only the snoop engine logs its own timeouts.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fence
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fence_pending_q[c] <= 1'b0;
-        fence_cause_q[c]   <= '0;
+        fence_pending_q[c]   <= 1'b0;
+        timeout_pending_q[c] <= 1'b0;
+        fence_cause_q[c]     <= '0;
       end else if (fen_fence_start[c]) begin
-        fence_pending_q[c] <= 1'b1;
-        fence_cause_q[c]   <= {rsp_fen_timeout[c], trk_fen_timeout[c], snp_fen_timeout[c]};
+        fence_pending_q[c]   <= 1'b1;
+        timeout_pending_q[c] <= rsp_fen_timeout[c] || trk_fen_timeout[c];
+        fence_cause_q[c]     <= {rsp_fen_timeout[c], trk_fen_timeout[c], snp_fen_timeout[c]};
       end else if (fence_pick[c] && slot_ready[FENCE_SLOT]) begin
-        fence_pending_q[c] <= 1'b0;
+        if (log_timeout) begin
+          timeout_pending_q[c] <= 1'b0;
+        end else begin
+          fence_pending_q[c] <= 1'b0;
+        end
       end
     end
   end
 
-  assign fence_pick = fence_pending_q & -fence_pending_q;
+  assign log_timeout = timeout_pending_q != '0;
+  assign log_pending = log_timeout ? timeout_pending_q : fence_pending_q;
+  assign fence_pick  = log_pending & (~log_pending + {{(N_CLUSTERS - 1) {1'b0}}, 1'b1});
 
   always_comb begin
     fence_cluster = '0;
@@ -104,7 +117,7 @@ module cghn_fen_synd
   assign slot_in[2] = snp_fen_synd;
   assign slot_in[3] = mem_fen_synd;
   assign slot_in[FENCE_SLOT] = '{
-          src: SYN_FENCE,
+          src: log_timeout ? SYN_TIMEOUT : SYN_FENCE,
           err: ERR_NONE,
           cluster: 4'(fence_cluster),
           ident: 12'(fence_cause_q[fence_cluster]),

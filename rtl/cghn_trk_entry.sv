@@ -686,7 +686,9 @@ module cghn_trk_entry
 
   assign rd_want = run && entry_q.rd_need && !entry_q.rd_issued;
   assign wr_want = collected && need_write && !entry_q.wr_issued;
-  assign flush_want = collected && maint_flush && (!need_write || entry_q.wr_issued)
+  // The flush must reach the memory port after the entry's own write, which
+  // is certain once the write has drained from the data buffer.
+  assign flush_want = collected && maint_flush && (!need_write || entry_q.wr_drained)
       && !entry_q.flush_issued;
 
   assign upd_want = finished && upd_needed && !entry_q.upd_issued;

@@ -317,6 +317,14 @@ module tb_cghn_fence;
       fail("fence: no fence event");
     end
     cycles(4);
+    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_TIMEOUT || fen_reg_synd.cluster != 4'd1
+        || fen_reg_synd.ident != 12'b100) begin
+      fail("fence: no timeout syndrome");
+    end
+    reg_fen_synd_pop = 1'b1;
+    @(negedge clk);
+    reg_fen_synd_pop = 1'b0;
+    @(negedge clk);
     if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_FENCE || fen_reg_synd.cluster != 4'd1
         || fen_reg_synd.ident != 12'b100) begin
       fail("fence: no fence syndrome");
