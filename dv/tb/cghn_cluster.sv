@@ -46,6 +46,7 @@ package cghn_cluster_pkg;
 
   typedef struct {
     wdat_flit_t flit;
+    line_key_t  line;
     bit         wb_last;
   } wdat_item_t;
 
@@ -716,6 +717,7 @@ package cghn_cluster_pkg;
         item.flit.data    = data_state == WDAT_INVALID ? '0 : wbb_data[line][beat*DATA_W+:DATA_W];
         item.flit         = wdat_with_parity(item.flit);
         item.wb_last      = beat == BEATS - 1;
+        item.line         = line;
         wdat_q.push_back(item);
       end
       wbb_state.delete(line);
@@ -896,6 +898,7 @@ package cghn_cluster_pkg;
           beat_item.flit.data    = data[beat*DATA_W+:DATA_W];
           beat_item.flit         = wdat_with_parity(beat_item.flit);
           beat_item.wb_last      = 1'b0;
+          beat_item.line         = line;
           wdat_q.push_back(beat_item);
         end
       end
@@ -935,6 +938,10 @@ package cghn_cluster_pkg;
       wbb_illegal.delete();
       req_q.delete();
       srsp_q.delete();
+      // Dirty data that was handed over but never sent is lost with the link
+      foreach (wdat_q[i]) begin
+        if (wdat_q[i].flit.state == WDAT_DIRTY) rm.mark_lost(wdat_q[i].line);
+      end
       wdat_q.delete();
       snoops.delete();
       random_on = 1'b0;
