@@ -23,8 +23,10 @@ module cghn_ram_1p #(
   // ==========================================================================
 
   localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_MAX_BITS;
+  // An array of 4,096 bits or more maps onto macros, so the default age
+  // array of 512 by 8 takes one fakeram_512x8.
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_FLOPS = DEPTH * WIDTH < MACRO_MIN_BITS;
   localparam int unsigned WIDE_MIN_WIDTH = 64;
   localparam bit USE_WIDE = WIDTH >= WIDE_MIN_WIDTH;
   localparam int unsigned MACRO_DEPTH = USE_WIDE ? 256 : 512;

@@ -26,8 +26,8 @@ module cghn_ram_1r1w #(
   // ==========================================================================
 
   localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_MAX_BITS;
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_FLOPS = DEPTH * WIDTH < MACRO_MIN_BITS;
   localparam int unsigned MACRO_DEPTH = 64;
   localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
