@@ -45,6 +45,12 @@ module cghn_mem_ar
   (* unused *)logic      [ $clog2(TRK_DEPTH+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Decide-stage read
+  wr_vec_t                              sf_match;
+  logic                                 sf_direct;
+  logic                                 late_valid_q;
+  mem_req_t                             late_q;
+
   // New read of this cycle
   logic                                 new_valid;
   mem_req_t                             new_req;
@@ -108,13 +114,44 @@ module cghn_mem_ar
   );
 
   // ==========================================================================
+  // Decide-stage read
+  // ==========================================================================
+
+  // A decide-stage read goes straight into the AR register on an idle port.
+  // Otherwise it is registered first and queued a cycle later, because its
+  // valid comes late in the cycle and the queue's write decode is wide.
+  cghn_mem_match u_sf_match (
+      .match_line (sf_mem_rd.line),
+      .table_valid(table_valid),
+      .table_line (table_line),
+      .match_hit  (sf_match)
+  );
+
+  assign sf_direct = sf_mem_rd_valid && (sf_match == '0) && ar_free && (park_ready == '0)
+      && !queue_valid && !new_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= sf_mem_rd_valid && !sf_direct;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sf_mem_rd_valid) begin
+      late_q <= sf_mem_rd;
+    end
+  end
+
+  // ==========================================================================
   // New read
   // ==========================================================================
 
-  // The decide stage has the new-read slot whenever it sends one, so the
-  // skid waits for a cycle without one.
-  assign new_valid = sf_mem_rd_valid || skid_valid;
-  assign new_req   = sf_mem_rd_valid ? sf_mem_rd : skid_head;
+  // A registered decide-stage read has the new-read slot, so the skid waits
+  // for a cycle without one.
+  assign new_valid = late_valid_q || skid_valid;
+  assign new_req   = late_valid_q ? late_q : skid_head;
 
   cghn_mem_match u_new_match (
       .match_line (new_req.line),
@@ -128,7 +165,7 @@ module cghn_mem_ar
   assign new_to_park  = new_valid && new_hazard && park_has_free;
   assign new_to_queue = new_valid && !new_to_ar && !new_to_park;
   assign new_taken    = new_to_ar || new_to_park || (new_to_queue && queue_push_ready);
-  assign skid_pop     = !sf_mem_rd_valid && skid_valid && new_taken;
+  assign skid_pop     = !late_valid_q && skid_valid && new_taken;
 
   // ==========================================================================
   // Queue
@@ -232,15 +269,17 @@ module cghn_mem_ar
   assign ar_free       = !ar_valid_q || axi_hn_arready;
   assign ar_from_park  = ar_free && (park_ready != '0);
   assign ar_from_queue = ar_free && (park_ready == '0) && queue_valid && !head_hazard;
-  assign ar_load       = ar_from_park || ar_from_queue || new_to_ar;
+  assign ar_load       = ar_from_park || ar_from_queue || new_to_ar || sf_direct;
 
   always_comb begin
     if (ar_from_park) begin
       ar_next = park_req_q[park_pick_id];
     end else if (ar_from_queue) begin
       ar_next = queue_head;
-    end else begin
+    end else if (new_to_ar) begin
       ar_next = new_req;
+    end else begin
+      ar_next = sf_mem_rd;
     end
   end
 

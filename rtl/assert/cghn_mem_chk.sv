@@ -332,7 +332,7 @@ module cghn_mem_chk
   // ==========================================================================
 
   assert property (@(posedge clk) disable iff (!rst_n) sf_mem_rd_valid |-> sf_rd_taken)
-  else $error("cghn_mem: decide-stage read not taken");
+  else $error("cghn_mem: registered decide-stage read overwritten");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     sf_mem_rd_valid |-> !rd_req_live_q[sf_mem_rd.trk_idx])
