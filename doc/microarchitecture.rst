@@ -39,7 +39,7 @@ Registers                  ``cghn_regs.sv``         APB slave, control, status, 
 
 Shared types, opcodes and widths live in ``cghn_pkg.sv``. The RAMs sit
 behind a one-port wrapper and a 1R1W wrapper. Each wrapper maps an array of
-more than 4,096 bits onto the PDK macros (``fakeram7_256x256``,
+4,096 bits or more onto the PDK macros (``fakeram7_256x256``,
 ``fakeram_512x8``, ``fakeregfile_64x64``) and uses flops below that. The
 macro simulation models in ``rtl/macro`` have the Liberty pin names and plain
 overwrite, because the platform's own models OR new data into old and model
