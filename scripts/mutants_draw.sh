@@ -16,7 +16,7 @@ if [ -n "${MUTANT_SOURCES:-}" ]; then
 else
   sources=()
   for file in rtl/cghn_*.sv; do
-    [[ $file == *_pkg.sv ]] || sources+=("$file")
+    [[ $file == *_pkg.sv || $file == *_top.sv ]] || sources+=("$file")
   done
 fi
 if [ ${#sources[@]} -eq 0 ] || [ ! -f "${sources[0]}" ]; then
@@ -170,6 +170,62 @@ awk -F'\t' 'NR == FNR { if ($1 !~ /^(#|id$)/) seen[$2 "\t" $3] = 1; next }
   > "$work/fresh"
 
 # ============================================================================
+# Tests
+# ============================================================================
+
+# A line goes to the testbench of its unit where there is one. Otherwise it
+# goes to the run whose coverage data hits it most often, a unit testbench
+# before a top-level test, and a line that no run reaches to random_mix.
+# Each data file is named after its run: unit.TEST.dat or
+# top.TEST.BUILD.SEED.dat.
+coverage=${MUTANT_COVERAGE:-build/test/verilator/coverage}
+test_program='
+  my ($file, $line, @data) = @ARGV;
+  my ($best, $most) = ("-", 0);
+  for my $data (@data) {
+    my ($name) = $data =~ m{(?:^|/)(?:unit|top)\.([^.]+)\.};
+    open(my $in, "<", $data) or next;
+    my $hits = 0;
+    while (my $text = <$in>) {
+      next unless $text =~ /^C \x27(.*)\x27 (\d+)$/;
+      my ($keys, $count) = ($1, $2);
+      my %field = map { split /\x02/, $_, 2 } grep { /\x02/ } split /\x01/, $keys;
+      next unless ($field{f} // "") eq $file && ($field{t} // "") =~ /^(line|branch)$/;
+      my @lines = ($field{l});
+      for my $range (split /,/, $field{S} // "") {
+        my ($first, $last) = $range =~ /^(\d+)(?:-(\d+))?$/ or next;
+        push @lines, $first .. ($last // $first);
+      }
+      $hits += $count if grep { $_ == $line } @lines;
+    }
+    close($in);
+    ($best, $most) = ($name, $hits) if $hits > $most;
+  }
+  print "$best\n";
+'
+
+test_of_line() {
+  local unit test=-
+  unit=$(basename "$1" .sv | sed 's/^cghn_ing_.*/cghn_ingress/; s/^cghn_fen_.*/cghn_fence/;
+    s/^cghn_snp_.*/cghn_snoop/; s/^cghn_trk_.*/cghn_tracker/;
+    s/^cghn_\(sf\|mem\)_.*/cghn_\1/')
+  for list in dv/unit/*/tb_"$unit".f; do
+    [ -f "$list" ] && test=tb_$unit
+  done
+  if [ "$test" = - ]; then
+    test=$(perl -e "$test_program" "$1" "$2" "$coverage"/unit.*.dat)
+  fi
+  if [ "$test" = - ]; then
+    test=$(perl -e "$test_program" "$1" "$2" "$coverage"/top.*.dat)
+  fi
+  if [ "$test" = - ]; then
+    echo "mutants_draw: no run reaches $1:$2, random_mix named" >&2
+    test=random_mix
+  fi
+  echo "$test"
+}
+
+# ============================================================================
 # Draw
 # ============================================================================
 
@@ -212,11 +268,7 @@ while IFS=$'\t' read -r file line _ text operators; do
     continue
   fi
 
-  unit=$(basename "$file" .sv)
-  test=-
-  for list in dv/unit/*/tb_"$unit".f; do
-    [ -f "$list" ] && test=tb_$unit
-  done
+  test=$(test_of_line "$file" "$line")
 
   printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" \
     "$text" "$new" "$test" drawn no >> "$table"
