@@ -526,7 +526,9 @@ Fencing cluster F does the following:
   When one ends, F alone is removed from its line's entry, the other holders
   and the owner stay, and data it collected that is dirty is written to
   memory.
-- A granted write-back from F whose data never came poisons the line.
+- A granted write-back from F whose data never came poisons the line, and
+  so does an Upgrade by F as the owner of an OW line, because F held the only
+  dirty copy.
 - F's presence bits are masked in every later lookup, and a line that F owned
   is treated as poisoned.
 - A background walk clears F's bits in every set and leaves F's owned lines

@@ -185,6 +185,7 @@ module cghn_trk_entry
   logic        owner_gone;
   logic        owner_timed;
   logic        owner_fenced_miss;
+  logic        owner_upgrade_fenced;
   logic        poison;
   logic        read_owner_miss;
   err_e        err_final;
@@ -279,7 +280,11 @@ module cghn_trk_entry
   assign owner_fenced_miss = owned_old && entry_q.owner_present && entry_q.targets[entry_q.owner]
       && entry_q.snp_done && !entry_q.snp_data && owner_timed
       && !(is_req && (entry_q.op == REQ_MAKE_INVALID));
-  assign poison = owner_fenced_miss
+  // The owner of an OW line that upgrades holds the only dirty copy, so
+  // losing it to a fence poisons the line instead of leaving it INV.
+  assign owner_upgrade_fenced = req_fenced && is_read && (entry_q.old_state == SF_OW)
+      && entry_q.owner_present && (entry_q.owner == entry_q.cluster);
+  assign poison = owner_fenced_miss || owner_upgrade_fenced
       || (entry_q.data_lost && (is_wb ? entry_q.wb_write : owned_old));
   assign read_owner_miss = is_req && (entry_q.op == REQ_READ_SHARED)
       && (entry_q.old_state == SF_UQ) && entry_q.owner_present && entry_q.snp_done
