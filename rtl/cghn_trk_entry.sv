@@ -186,6 +186,9 @@ module cghn_trk_entry
   logic        owner_timed;
   logic        owner_fenced_miss;
   logic        owner_upgrade_fenced;
+  logic        unique_granted;
+  logic        granted_fenced;
+  logic        requester_poison;
   logic        poison;
   logic        read_owner_miss;
   err_e        err_final;
@@ -284,7 +287,13 @@ module cghn_trk_entry
   // losing it to a fence poisons the line instead of leaving it INV.
   assign owner_upgrade_fenced = req_fenced && is_read && (entry_q.old_state == SF_OW)
       && entry_q.owner_present && (entry_q.owner == entry_q.cluster);
-  assign poison = owner_fenced_miss || owner_upgrade_fenced
+  // A fenced requester that already had a unique grant may have written
+  // the line, so its entry is poisoned rather than cleared.
+  assign unique_granted = entry_q.ack_need && (read_owner_miss
+      || ((dirty ? entry_q.grant_if_dirty : entry_q.grant) inside {GRANT_UC, GRANT_UD}));
+  assign granted_fenced = req_fenced && is_read && unique_granted;
+  assign requester_poison = owner_upgrade_fenced || granted_fenced;
+  assign poison = owner_fenced_miss || requester_poison
       || (entry_q.data_lost && (is_wb ? entry_q.wb_write : owned_old));
   assign read_owner_miss = is_req && (entry_q.op == REQ_READ_SHARED)
       && (entry_q.old_state == SF_UQ) && entry_q.owner_present && entry_q.snp_done
@@ -348,9 +357,9 @@ module cghn_trk_entry
     if (poison) begin
       update.poison    = 1'b1;
       update.set_state = 1'b1;
-      update.state     = owned_old ? entry_q.old_state : SF_UQ;
+      update.state     = (owned_old && !granted_fenced) ? entry_q.old_state : SF_UQ;
       update.set_owner = 1'b1;
-      update.owner     = is_wb ? entry_q.cluster : entry_q.owner;
+      update.owner     = (is_wb || requester_poison) ? entry_q.cluster : entry_q.owner;
       update.clear     = update.clear | cl_onehot(update.owner) | (is_read ? requester_bit : '0);
     end
   end
