@@ -7,7 +7,8 @@
 # ----------------------------------------------------------------------------
 
 # Words are key=value; lists are separated by spaces.
-set settings [dict create threads 1 dont_use {} blackboxes {} sources {}]
+set settings [dict create threads 1 dont_use {} blackboxes {} sources {} \
+                  stages {}]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     puts stderr "synth.tcl: word without key: $word"
@@ -75,6 +76,9 @@ if {[llength [dict get $settings dont_use]] > 0} {
   set_dont_use [dict get $settings dont_use]
 }
 
+# Registers keep their polarity, so that the equivalence check can pair them.
+set_design_rules -same_polarity
+
 set rtl_options [list -top [dict get $settings top] -ignore_assertions]
 foreach define $defines {
   lappend rtl_options -define $define
@@ -90,12 +94,17 @@ read_sdc [dict get $settings sdc]
 # Synthesis and reports
 # ----------------------------------------------------------------------------
 
-synthesize -check
+if {[dict get $settings stages] ne ""} {
+  synthesize -check -stages [dict get $settings stages]
+} else {
+  synthesize -check
+}
 
 write_netlist $out/netlist.v
 report_results                                       > $out/results.rpt
 report_design_area                                   > $out/area.rpt
 report_cell_usage                                    > $out/cells.rpt
+report_worst_slack -max                              > $out/slack.rpt
 report_wns -max                                      > $out/wns.rpt
 report_tns -max                                      > $out/tns.rpt
 report_checks -path_delay max -group_path_count 20   > $out/timing.rpt

@@ -31,6 +31,10 @@ TOOL_VERSION = $1 --version 2>&1 | head -n 1
 # $(call SIM_RUN,top module,sources and plusargs,seed,cache folder)
 SIM_RUN = $(SIM_EXE) sim --timescale 1ns/1ps --top $1 --seed $3 --cache $4 $2
 
+# Elaborate only, to tell a build error from a failing test
+# $(call SIM_ELAB,top module,sources)
+SIM_ELAB = $(SIM_EXE) elab --timescale 1ns/1ps --top $1 $2
+
 # ============================================================================
 # Synthesis
 # ============================================================================
@@ -43,3 +47,47 @@ SYN_LINT = $(SYN_EXE) lint --top $1 --rules chip --no-latches \
 # Synthesize with the script of this folder
 # $(call SYN_RUN,key=value settings)
 SYN_RUN = $(SYN_EXE) $(TOOLS_DIR)/synth.tcl $1
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# The stock flow of OpenROAD-flow-scripts, with the router in OpenROAD's place
+# $(call PNR_FLOW,work folder,variables and targets)
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) \
+           -f $(FLOW_HOME)/Makefile WORK_HOME=$1 \
+           OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
+           NUM_CORES=$(shell nproc) $2
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+LEC_WALL_SECONDS ?= 1500
+
+# Prove a netlist equal to the RTL. The folder holds in/net.v and the stages
+# of its synthesis in in/stages; the check runs inside the folder.
+# $(call LEC_RUN,folder,top,sources,black boxes,libraries,clock,reset input)
+LEC_RUN = ($(SYN_EXE) ref --top $2 $(addprefix --lib ,$5) \
+            $(addprefix --blackbox ,$4) --ignore-assertions \
+            -o $1/in/ref.v $3 \
+          && printf '%s\n' \
+            "input_paths:" \
+            "  - ['in/ref.v', 'in/ref.v.boxes']" \
+            "  - ['in/net.v', 'in/ref.v.boxes']" \
+            "verilog_design1_top: '$2'" \
+            "verilog_design2_top: '$2'" \
+            "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $5))]" \
+            "mode: replace" \
+            "golden_x: free" \
+            "coarse_cells: true" \
+            "clock: ['$6']" \
+            "reset: {$7: 0}" \
+            "reset_cycles: 2" \
+            "hints: ['in/stages']" \
+            "budget_wall_s: $(LEC_WALL_SECONDS)" \
+            "report_json: report.json" > $1/job.yaml \
+          && cd $1 && $(LEC_EXE) --config job.yaml)
+
+comma := ,
+space := $(subst ,, )
