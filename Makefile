@@ -13,8 +13,8 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 
 include tools/tools.mk
 
-.PHONY: help ci lint lint-parts test test-unit test-top elab elab-parts synth \
-        pnr model mutants mutants-ci tools-check clean FORCE
+.PHONY: help ci lint lint-parts test test-unit test-top coverage formal elab \
+        elab-parts synth pnr model mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -79,6 +79,8 @@ help:
 	@echo "make test          unit and top-level tests in both simulators"
 	@echo "make test-unit     unit testbenches only"
 	@echo "make test-top      top-level tests only"
+	@echo "make coverage      line, branch and cover-point coverage of the RTL"
+	@echo "make formal        formal proofs"
 	@echo "make elab          synthesis lint of every shipped build"
 	@echo "make synth         synthesis and timing of the full-size design"
 	@echo "make pnr           place and route"
@@ -135,6 +137,8 @@ VL_LINT_FLAGS := --lint-only -Wall --timescale 1ns/1ps rtl/lint.vlt
 #   sign-compare,     Loop indices and parameters are int, and comparing or
 #   sign-conversion   casting them to unsigned widths is intended. Verilator
 #                     checks the widths.
+#   case-enum-explicit  A case over a state with no default leaves the states
+#                     it does not name unchanged, which is intended.
 SLANG_FLAGS := --timescale 1ns/1ps --error-limit 0 -Weverything -Werror \
                -Wno-unused-package-parameter \
                -Wno-unused-package-subroutine \
@@ -142,7 +146,8 @@ SLANG_FLAGS := --timescale 1ns/1ps --error-limit 0 -Weverything -Werror \
                -Wno-unused-def \
                -Wno-useless-cast \
                -Wno-sign-compare \
-               -Wno-sign-conversion
+               -Wno-sign-conversion \
+               -Wno-case-enum-explicit
 
 LINT_TARGETS := $(BUILDS:%=lint-%)
 LOG_LINES    := 40
@@ -234,7 +239,7 @@ TOP_RESULTS  := $(foreach sim,$(SIMS),$(TOP_RUNS:%=$(TEST_DIR)/$(sim)/top/%.resu
 # Verilator
 VL_DIR           := $(TEST_DIR)/verilator
 VL_BUILD_JOBS    ?= 2
-VL_BUILD_TIMEOUT ?= 600
+VL_BUILD_TIMEOUT ?= 2400
 VL_UNIT_SEED     := 1
 
 # Models are compiled without C++ optimisation, which builds them in less
@@ -345,13 +350,30 @@ $(VL_DIR)/top/%.result: $(VL_DIR)/top/$$(call run_build,$$*).model FORCE
 	@mkdir -p $(VL_DIR)/coverage
 	$(call run_test,$(vl_top_run),TEST PASSED,$*,$(top_name),$<,)
 
-$(FS_DIR)/unit/%.result: FORCE
-	@mkdir -p $(FS_DIR)/cache/$*
-	$(call run_test,$(fs_unit_run),PASS,$*,$*,,$(call unit_list,$*))
+# Elaborate one four-state model and write ok or the reason it failed.
+# $(call fs_build,top module,sources)
+define fs_build
+	@mkdir -p $(@D)
+	@if $(call SIM_ELAB,$1,$2) > $(@:.model=.build.log) 2>&1; then \
+	  echo ok > $@; \
+	else \
+	  echo "build error, see $(@:.model=.build.log)" > $@; \
+	fi
+endef
 
-$(FS_DIR)/top/%.result: FORCE
+$(FS_DIR)/unit/%.model: FORCE
+	$(call fs_build,$*,-f $(call unit_list,$*))
+
+$(FS_DIR)/top/%.model: FORCE
+	$(call fs_build,$(TOP_TB),$(call build_defines,$*) -f $(TOP_TB_LIST))
+
+$(FS_DIR)/unit/%.result: $(FS_DIR)/unit/%.model FORCE
+	@mkdir -p $(FS_DIR)/cache/$*
+	$(call run_test,$(fs_unit_run),PASS,$*,$*,$<,$(call unit_list,$*))
+
+$(FS_DIR)/top/%.result: $(FS_DIR)/top/$$(call run_build,$$*).model FORCE
 	@mkdir -p $(FS_DIR)/cache/top.$(top_build)
-	$(call run_test,$(fs_top_run),TEST PASSED,$*,$(top_name),,$(top_lists))
+	$(call run_test,$(fs_top_run),TEST PASSED,$*,$(top_name),$<,$(top_lists))
 
 # Print every result and close with the counts. Known failures count apart,
 # and a result that is missing counts as failed.
@@ -395,6 +417,61 @@ test-unit: $(UNIT_RESULTS)
 
 test-top: $(TOP_RESULTS)
 	$(call test_summary,$^,$(top_list_error))
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+COVERAGE_DIR      := build/coverage
+COVERAGE_WAIVERS  := dv/coverage_waivers.txt
+COVERAGE_TARGET   := 90
+COVERAGE_SOURCES   = $(filter-out rtl/assert/% rtl/macro/%,$(filter %.sv,\
+                       $(shell sed 's://.*::' $(LIST_default) 2>/dev/null)))
+VERILATOR_COVERAGE := verilator_coverage
+COVERAGE_RESULTS   := $(UNIT_TESTS:%=$(VL_DIR)/unit/%.result) \
+                      $(TOP_RUNS:%=$(VL_DIR)/top/%.result)
+
+# Only passing runs count. The data of each run is named after its result.
+coverage:
+	@rm -rf $(VL_DIR)/coverage $(COVERAGE_DIR) $(COVERAGE_RESULTS)
+	@mkdir -p $(COVERAGE_DIR)
+	@status=0; \
+	$(MAKE) test SIMS=verilator || status=1; \
+	data=$$(cat $(COVERAGE_RESULTS) 2>/dev/null | awk -F'\t' \
+	  '$$1 == "PASS" { print "$(VL_DIR)/coverage/" $$3 "." $$4 ".dat" }' \
+	  || true); \
+	data=$$(for file in $$data; do [ -s $$file ] && echo $$file; done || true); \
+	if [ -z "$$data" ]; then \
+	  echo "coverage: FAILED, no passing run left coverage data"; exit 1; \
+	fi; \
+	echo "coverage: $$(echo $$data | wc -w) passing runs merged"; \
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$data \
+	  > $(COVERAGE_DIR)/merge.log 2>&1 \
+	  && $(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info \
+	    $(COVERAGE_DIR)/merged.dat >> $(COVERAGE_DIR)/merge.log 2>&1 \
+	  && $(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated \
+	    $(COVERAGE_DIR)/merged.dat >> $(COVERAGE_DIR)/merge.log 2>&1 \
+	  || { cat $(COVERAGE_DIR)/merge.log; \
+	       echo "coverage: FAILED, the merge did not run"; exit 1; }; \
+	scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
+	  --waivers $(COVERAGE_WAIVERS) --target $(COVERAGE_TARGET) \
+	  --misses $(COVERAGE_DIR)/misses.txt --sources $(COVERAGE_SOURCES) \
+	  --top-runs $$(echo "$$data" | grep -c '/top\.' || true) \
+	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
+	if [ $$status -ne 0 ]; then \
+	  echo "coverage: FAILED, report in $(COVERAGE_DIR)/report.txt"; exit 1; \
+	fi; \
+	echo "coverage: met, report in $(COVERAGE_DIR)/report.txt"
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+formal:
+	@if [ ! -f formal/run.sh ]; then \
+	  echo "formal: FAILED, formal/run.sh is missing"; exit 1; \
+	fi
+	@bash formal/run.sh
 
 # ============================================================================
 # Synthesis lint
@@ -461,6 +538,15 @@ SYNTH_SETTINGS = top=$(TOP) flist=$(LIST_default) sdc=syn/cghn.sdc \
                  'dont_use=$(SYNTH_DONT_USE)' 'blackboxes=$(MACROS)' \
                  'sources=$(MACRO_STUBS)'
 
+# Cells, area and worst setup slack of a synthesis run; no slack fails.
+# $(call synth_summary,folder)
+synth_summary = awk ' \
+  $$1 == "cells" { cells = $$2 } $$1 == "area" { area = $$2 } \
+  $$1 == "worst" && $$2 == "slack" { slack = $$3 } \
+  END { \
+    printf "cells %s\narea %s um2\nworst setup slack %s ps\n", cells, area, slack; \
+    exit (slack !~ /^-?[0-9.]+$$/ || slack < 0) }' $1/results.rpt
+
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@missing="$(call list_missing,$(LIST_default)) \
@@ -473,16 +559,80 @@ synth:
 	@echo "synth: $(TOP), log in $(SYNTH_DIR)/synth.log"
 	@$(call SYN_RUN,$(SYNTH_SETTINGS)) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n $(LOG_LINES) $(SYNTH_DIR)/synth.log; exit 1; }
-	@cat $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/wns.rpt $(SYNTH_DIR)/tns.rpt
-	@echo "synth: reports in $(SYNTH_DIR)"
+	@$(call synth_summary,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt \
+	  || { echo "synth: FAILED, negative or missing slack, see" \
+	         "$(SYNTH_DIR)/timing.rpt"; exit 1; }
+	@echo "synth: met, reports in $(SYNTH_DIR)"
 
 # ============================================================================
-# Layout and models
+# Layout
 # ============================================================================
 
+# The full design is past 40,000 cells, so the layout takes the default build
+# with a tracker of 16 entries, from the same SDC.
+PNR_DIR      := build/pnr
+PNR_LIST     := syn/cghn_pnr.f
+PNR_SYNTH    := $(PNR_DIR)/synth
+PNR_WORK     := $(abspath $(PNR_DIR)/flow)
+PNR_RESULTS  := $(PNR_WORK)/results/asap7/cghn/base
+PNR_REPORTS  := $(PNR_WORK)/reports/asap7/cghn/base
+PNR_LEC      := $(PNR_DIR)/lec
+
+PNR_SETTINGS  = top=$(TOP) flist=$(PNR_LIST) sdc=syn/cghn.sdc \
+                out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages \
+                threads=$(shell nproc) 'libs=$(SYNTH_LIBS)' \
+                'dont_use=$(SYNTH_DONT_USE)' 'blackboxes=$(MACROS)' \
+                'sources=$(MACRO_STUBS)'
+
+# The flow takes the netlist as it is and starts at floorplan.
+PNR_VARIABLES = DESIGN_CONFIG=$(abspath syn/config.mk) \
+                CGHN_NETLIST=$(abspath $(PNR_SYNTH)/netlist.v) \
+                CGHN_SYN=$(abspath syn) \
+                -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# The flow folder starts empty, because the flow takes the netlist for old.
 pnr:
-	@echo "pnr: place and route is not yet set up"
-	@exit 1
+	@rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_SYNTH) $(PNR_RESULTS)
+	@echo "pnr: synthesis of $(PNR_LIST), log in $(PNR_SYNTH)/synth.log"
+	@$(call SYN_RUN,$(PNR_SETTINGS)) > $(PNR_SYNTH)/synth.log 2>&1 \
+	  || { tail -n $(LOG_LINES) $(PNR_SYNTH)/synth.log; exit 1; }
+	@$(call synth_summary,$(PNR_SYNTH)) || true
+	@cp $(PNR_SYNTH)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
+	@cp syn/cghn.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr: layout, log in $(PNR_DIR)/flow.log"
+	@$(call PNR_FLOW,$(PNR_WORK),$(PNR_VARIABLES) finish) \
+	  > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n $(LOG_LINES) $(PNR_DIR)/flow.log; exit 1; }
+	@rm -f $(PNR_REPORTS)/cghn_summary.txt
+	@$(call PNR_FLOW,$(PNR_WORK),$(PNR_VARIABLES) \
+	  RUN_SCRIPT=$(abspath syn/layout_report.tcl) run) \
+	  > $(PNR_DIR)/report.log 2>&1 || true
+	@status=0; \
+	if [ -s $(PNR_REPORTS)/cghn_summary.txt ]; then \
+	  cp $(PNR_REPORTS)/cghn_summary.txt $(PNR_DIR)/summary.txt; \
+	  cat $(PNR_DIR)/summary.txt; \
+	  grep -qx 'layout: met' $(PNR_DIR)/summary.txt || status=1; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_DIR)/report.log; \
+	  echo "layout: FAILED, no summary, see $(PNR_DIR)/report.log"; status=1; \
+	fi; \
+	echo "pnr: equivalence of the routed netlist, log in $(PNR_LEC)/lec.log"; \
+	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/in; \
+	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/in/net.v; \
+	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/in/stages; \
+	if $(call LEC_RUN,$(PNR_LEC),$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
+	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/lec.log 2>&1; then \
+	  echo "equivalence: proved"; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/lec.log; \
+	  echo "equivalence: FAILED"; status=1; \
+	fi; \
+	exit $$status
+
+# ============================================================================
+# Models
+# ============================================================================
 
 model:
 	@test -f model/run.sh || { echo "model: model/run.sh is missing"; exit 1; }
@@ -493,7 +643,7 @@ model:
 # ============================================================================
 
 MUTANT_DIR  := build/mutants
-MUTANT_SIM  := verilator
+MUTANT_SIM  := fourstate
 
 # Row ids and the tests that they name; $1 is ci for the rows marked for CI
 mutant_rows  = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
@@ -532,6 +682,7 @@ $(MUTANT_DIR)/%.status: FORCE
 # ============================================================================
 
 clean:
-	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(SYNTH_DIR) $(MUTANT_DIR)
+	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(SYNTH_DIR) $(MUTANT_DIR) \
+	  $(COVERAGE_DIR) $(PNR_DIR)
 
 FORCE:

@@ -8,7 +8,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=${MUTANT_TABLE:-dv/mutants.tsv}
 folder=${MUTANT_DIR:-build/mutants}
-simulator=${MUTANT_SIM:-verilator}
+simulator=${MUTANT_SIM:-fourstate}
 time_limit=${MUTANT_TIMEOUT:-600}
 cd "$root"
 
@@ -99,7 +99,13 @@ done
 # Fault
 [ -f "$work/$file" ] || finish line-gone "$file is gone"
 current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-[ "$current" = "$old" ] || finish line-gone "$file:$line now reads: $current"
+if [ "$current" != "$old" ]; then
+  # A line moved by later edits is found again by its text, if it is unique
+  moved=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' "$work/$file" \
+    | awk -v old="$old" '$0 == old { print NR }')
+  [ "$(wc -w <<< "$moved")" -eq 1 ] || finish line-gone "$file:$line now reads: $current"
+  line=$moved
+fi
 NEW="$new" awk -v target="$line" \
   'NR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
    { print }' "$root/$file" > "$work/$file"

@@ -43,8 +43,6 @@ set_load $port_load [all_outputs]
 # ----------------------------------------------------------------------------
 
 # The reset net gets its buffer tree only at placement, so until then only
-# data pins are timed. The layout flow sets TIME_RESET from placement on, and
+# data pins are timed. The layout removes this exception after floorplan, and
 # recovery and removal at the register reset pins are timed from there.
-if {![info exists ::env(TIME_RESET)] || !$::env(TIME_RESET)} {
-  set_false_path -from [get_ports rst_n]
-}
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,81 @@
+# ============================================================================
+# layout_report.tcl : routing, DRC and slack of the final layout
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {[file exists $spef]} {
+  read_spef $spef
+} else {
+  estimate_parasitics -placement
+}
+
+set summary [open $::env(REPORTS_DIR)/cghn_summary.txt w]
+set failed 0
+
+proc record {name value pass} {
+  global summary failed
+  set result [expr {$pass ? "pass" : "FAIL"}]
+  if {!$pass} {
+    set failed 1
+  }
+  puts $summary [format "%-22s %12s  %s" $name $value $result]
+}
+
+# ----------------------------------------------------------------------------
+# Routing
+# ----------------------------------------------------------------------------
+
+# A signal net with more than one pin and no wire is unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+record "unrouted nets" $unrouted [expr {$unrouted == 0}]
+
+# The router writes one "violation type" line for each DRC violation.
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_file]} {
+  set channel [open $drc_file r]
+  set violations [regexp -all -line {^\s*violation type} [read $channel]]
+  close $channel
+  record "router DRC violations" $violations [expr {$violations == 0}]
+} else {
+  record "router DRC violations" missing 0
+}
+
+# ----------------------------------------------------------------------------
+# Slack at each corner
+# ----------------------------------------------------------------------------
+
+# The slack-only format prints one line for each path group.
+foreach corner $::env(CORNERS) {
+  foreach {check kind} {setup max hold min} {
+    with_output_to_variable text {
+      report_checks -path_delay $kind -corner $corner -format slack_only
+    }
+    set slacks [regexp -all -inline -line {^\S+\s+(-?[0-9.]+)\s*$} $text]
+    set worst ""
+    foreach {line slack} $slacks {
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      record "$check slack $corner" missing 0
+    } else {
+      record "$check slack $corner" "$worst ps" [expr {$worst >= 0}]
+    }
+  }
+}
+
+puts $summary [expr {$failed ? "layout: FAILED" : "layout: met"}]
+close $summary
