@@ -782,6 +782,8 @@ module tb_cghn_sf;
     if (exp.kind == OP_SCRUB_CLEAR) return;
     if (got.err !== exp.err) fail($sformatf("err %0d, expected %0d", got.err, exp.err));
     if (got.set !== exp.set || got.tag !== exp.tag) fail("set or tag");
+    if (exp.kind == OP_LOOKUP && exp.result == DEC_GO && got.way_valid !== want.has_way)
+      fail($sformatf("way valid %0b, expected %0b", got.way_valid, want.has_way));
     if ((want.has_way || exp.kind == OP_UPDATE) && got.way !== exp.way)
       fail($sformatf("way %0d, expected %0d", got.way, exp.way));
     if (got.holders !== exp.holders || got.old_state !== exp.old_state ||

@@ -1342,6 +1342,48 @@ module tb_cghn_tracker_env
     ack_silent[2] = 1'b0;
   endtask
 
+  task automatic case_bad_ack();
+    line_t line;
+    int    idx;
+    int    logged;
+
+    // A CompAck from a cluster that does not own the entry is logged with the
+    // entry's index and leaves the transaction waiting for its own CompAck
+    line = make_line(121, 1210);
+    ack_silent[2] = 1'b1;
+    send(2, REQ_READ_SHARED, line);
+    repeat (60) @(negedge clk);
+    idx = -1;
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      if ((tb_cghn_tracker.dut.entry_phase[i] != PH_FREE)
+          && (tb_cghn_tracker.dut.entry_line[i] == line)) begin
+        idx = i;
+      end
+    end
+    if (idx < 0) begin
+      fail("bad CompAck: no live entry for the read");
+    end else begin
+      schedule(EV_ACK, 1, idx, 3, 0);
+      repeat (20) @(negedge clk);
+      logged = 0;
+      foreach (synd_log[i]) begin
+        if ((synd_log[i].src == SYN_BAD_COMP_ACK) && (synd_log[i].cluster == 4'd3)
+            && (synd_log[i].ident == 12'(idx))) begin
+          logged++;
+        end
+      end
+      if (logged != 1) begin
+        fail("CompAck from the wrong cluster not logged with the entry's index");
+      end
+      if (!trk_fen_busy[2]) begin
+        fail("CompAck from the wrong cluster ended the transaction");
+      end
+      schedule(EV_ACK, 1, idx, 2, 0);
+    end
+    ack_silent[2] = 1'b0;
+    wait_idle("bad CompAck");
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -1398,6 +1440,7 @@ module tb_cghn_tracker_env
     case_fence();
     case_fenced_owner();
     case_timeout();
+    case_bad_ack();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_tracker: %0d errors", errors);

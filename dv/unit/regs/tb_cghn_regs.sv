@@ -1,0 +1,214 @@
+// ============================================================================
+// tb_cghn_regs.sv : register block unit testbench
+// ============================================================================
+
+module tb_cghn_regs;
+  import cghn_pkg::*;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL           = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SCRUB_INTERVAL = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TIMEOUT        = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNFENCE        = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FENCES     = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNMAPPED       = 12'hFFC;
+
+  logic                  clk;
+  logic                  rst_n;
+  logic                  apb_hn_psel;
+  logic                  apb_hn_penable;
+  logic                  apb_hn_pwrite;
+  logic [APB_ADDR_W-1:0] apb_hn_paddr;
+  logic [APB_DATA_W-1:0] apb_hn_pwdata;
+  logic [APB_DATA_W-1:0] hn_apb_prdata;
+  logic                  hn_apb_pready;
+  logic                  hn_apb_pslverr;
+  logic                  hn_soc_irq;
+  logic                  reg_scr_enable;
+  logic [          15:0] reg_scr_interval;
+  logic [ TIMEOUT_W-1:0] reg_all_timeout;
+  logic                  reg_fen_unfence_valid;
+  cl_t                   reg_fen_unfence_cluster;
+  logic                  reg_fen_synd_pop;
+  coh_state_e            fen_reg_coh_state       [N_CLUSTERS];
+  logic                  fen_reg_fence_event;
+
+  int                    errors;
+  int                    unfences;
+  cl_t                   unfence_last;
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  cghn_regs dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .apb_hn_psel              (apb_hn_psel),
+      .apb_hn_penable           (apb_hn_penable),
+      .apb_hn_pwrite            (apb_hn_pwrite),
+      .apb_hn_paddr             (apb_hn_paddr),
+      .apb_hn_pwdata            (apb_hn_pwdata),
+      .hn_apb_prdata            (hn_apb_prdata),
+      .hn_apb_pready            (hn_apb_pready),
+      .hn_apb_pslverr           (hn_apb_pslverr),
+      .hn_soc_irq               (hn_soc_irq),
+      .soc_hn_instance          (2'd1),
+      .reg_scr_enable           (reg_scr_enable),
+      .reg_scr_interval         (reg_scr_interval),
+      .reg_all_timeout          (reg_all_timeout),
+      .reg_fen_unfence_valid    (reg_fen_unfence_valid),
+      .reg_fen_unfence_cluster  (reg_fen_unfence_cluster),
+      .reg_fen_synd_pop         (reg_fen_synd_pop),
+      .sf_all_init_done         (1'b1),
+      .fen_reg_coh_state        (fen_reg_coh_state),
+      .fen_reg_walk_busy        (1'b0),
+      .fen_reg_synd_valid       (1'b0),
+      .fen_reg_synd             ('0),
+      .fen_reg_synd_overflow    (1'b0),
+      .fen_reg_synd_event       (1'b0),
+      .fen_reg_synd_src         (SYN_INGRESS),
+      .fen_reg_fence_event      (fen_reg_fence_event),
+      .sf_reg_backinv_event     (1'b0),
+      .scr_reg_probe_event      (1'b0),
+      .scr_reg_clear_count      (8'd0),
+      .mem_reg_bresp_error_event(1'b0)
+  );
+
+  // ==========================================================================
+  // Clock, reset and monitors
+  // ==========================================================================
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reg_fen_unfence_valid) begin
+      unfences++;
+      unfence_last = reg_fen_unfence_cluster;
+    end
+  end
+
+  task automatic fail(string message);
+    errors++;
+    $error("tb_cghn_regs: %s", message);
+  endtask
+
+  // ==========================================================================
+  // APB access
+  // ==========================================================================
+
+  task automatic apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    @(negedge clk);
+    apb_hn_psel   = 1'b1;
+    apb_hn_pwrite = 1'b1;
+    apb_hn_paddr  = addr;
+    apb_hn_pwdata = data;
+    @(negedge clk);
+    apb_hn_penable = 1'b1;
+    while (!hn_apb_pready) @(negedge clk);
+    @(negedge clk);
+    apb_hn_psel    = 1'b0;
+    apb_hn_penable = 1'b0;
+    apb_hn_pwrite  = 1'b0;
+  endtask
+
+  task automatic apb_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                          output logic slverr);
+    @(negedge clk);
+    apb_hn_psel   = 1'b1;
+    apb_hn_pwrite = 1'b0;
+    apb_hn_paddr  = addr;
+    @(negedge clk);
+    apb_hn_penable = 1'b1;
+    #1;
+    while (!hn_apb_pready) @(negedge clk);
+    data   = hn_apb_prdata;
+    slverr = hn_apb_pslverr;
+    @(negedge clk);
+    apb_hn_psel    = 1'b0;
+    apb_hn_penable = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    logic [APB_DATA_W-1:0] data;
+    logic                  slverr;
+
+    errors              = 0;
+    unfences            = 0;
+    unfence_last        = '0;
+    rst_n               = 1'b0;
+    apb_hn_psel         = 1'b0;
+    apb_hn_penable      = 1'b0;
+    apb_hn_pwrite       = 1'b0;
+    apb_hn_paddr        = '0;
+    apb_hn_pwdata       = '0;
+    fen_reg_fence_event = 1'b0;
+    foreach (fen_reg_coh_state[c]) fen_reg_coh_state[c] = COH_IDLE;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset values, read in the first cycle after reset
+    apb_read(ADDR_TIMEOUT, data, slverr);
+    if (data != 32'(TIMEOUT_RESET) || slverr) fail($sformatf("timeout reset %0d", data));
+    apb_read(ADDR_SCRUB_INTERVAL, data, slverr);
+    if (data != 32'd16) fail($sformatf("scrub interval reset %0d", data));
+    if (reg_scr_enable) fail("scrub enabled out of reset");
+
+    // Control fields
+    apb_write(ADDR_CTRL, 32'h1);
+    apb_write(ADDR_SCRUB_INTERVAL, 32'd40);
+    apb_write(ADDR_TIMEOUT, 32'd256);
+    if (!reg_scr_enable || reg_scr_interval != 16'd40 || reg_all_timeout != TIMEOUT_W'(256)) begin
+      fail("control fields not written");
+    end
+
+    // Unfence: every cluster number gives one pulse, and a number that is not
+    // a cluster of this build gives none, even where its low bits name one
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      unfences = 0;
+      apb_write(ADDR_UNFENCE, 32'(c));
+      repeat (2) @(negedge clk);
+      if (unfences != 1 || unfence_last != cl_t'(c)) begin
+        fail($sformatf("unfence of cluster %0d gave %0d pulses", c, unfences));
+      end
+    end
+    for (int value = N_CLUSTERS; value < 16; value++) begin
+      unfences = 0;
+      apb_write(ADDR_UNFENCE, 32'(value));
+      repeat (2) @(negedge clk);
+      if (unfences != 0) fail($sformatf("unfence of %0d, not a cluster, gave a pulse", value));
+    end
+
+    // Fence counter
+    repeat (3) begin
+      @(negedge clk);
+      fen_reg_fence_event = 1'b1;
+      @(negedge clk);
+      fen_reg_fence_event = 1'b0;
+    end
+    apb_read(ADDR_CNT_FENCES, data, slverr);
+    if (data != 32'd3) fail($sformatf("fence counter %0d", data));
+
+    // Unmapped address
+    apb_read(ADDR_UNMAPPED, data, slverr);
+    if (!slverr) fail("unmapped read without an error");
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_cghn_regs: %0d errors", errors);
+    end
+    $display("PASS tb_cghn_regs");
+    $finish;
+  end
+
+  initial begin
+    #1_000_000;
+    $fatal(1, "FAIL tb_cghn_regs: timeout");
+  end
+
+endmodule
