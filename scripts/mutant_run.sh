@@ -100,10 +100,14 @@ done
 [ -f "$work/$file" ] || finish line-gone "$file is gone"
 current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
 if [ "$current" != "$old" ]; then
-  # A line moved by later edits is found again by its text, if it is unique
+  # A line moved by later edits is found again by its text, taking the
+  # occurrence nearest to where it was drawn
   moved=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' "$work/$file" \
-    | awk -v old="$old" '$0 == old { print NR }')
-  [ "$(wc -w <<< "$moved")" -eq 1 ] || finish line-gone "$file:$line now reads: $current"
+    | OLD="$old" awk -v drawn="$line" '$0 == ENVIRON["OLD"] {
+        distance = NR > drawn ? NR - drawn : drawn - NR
+        if (best == "" || distance < best) { best = distance; found = NR }
+      } END { print found }')
+  [ -n "$moved" ] || finish line-gone "$file:$line now reads: $current"
   line=$moved
 fi
 NEW="$new" awk -v target="$line" \
