@@ -14,7 +14,7 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 include tools/tools.mk
 
 .PHONY: help ci lint lint-parts test test-unit test-top coverage formal elab \
-        elab-parts synth pnr model mutants mutants-ci tools-check clean FORCE
+        elab-parts synth pnr model measure coverage-report mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -86,6 +86,7 @@ help:
 	@echo "make pnr           place and route"
 	@echo "make model         protocol models"
 	@echo "make mutants       every row of the mutant table"
+	@echo "make measure       the measured targets, one figure a line"
 	@echo "make tools-check   the tools that CI needs, with their versions"
 	@echo "Options: TEST=name, SIMS='verilator fourstate', TEST_TIMEOUT=seconds"
 
@@ -95,17 +96,26 @@ help:
 
 MUTANT_TABLE   := dv/mutants.tsv
 
-# Tests run last, so their count closes the output.
+# The test count is printed again last, so that it closes the output.
 ci:
-	@status=0; \
-	$(MAKE) --keep-going lint elab $(if $(call mutant_rows,ci),mutants-ci) \
+	@mkdir -p build; \
+	status=0; \
+	$(MAKE) --keep-going lint elab formal $(if $(call mutant_rows,ci),mutants-ci) \
 	  || status=1; \
-	$(MAKE) test || status=1; \
+	$(MAKE) test 2>&1 | tee build/ci_test.log || status=1; \
+	if ! $(MAKE) coverage-report; then \
+	  if sed 's/#.*//' $(KNOWN_FAIL) | awk '{ print $$1 }' | grep -qx coverage; then \
+	    echo "coverage: below target, listed in $(KNOWN_FAIL) as a known issue"; \
+	  else \
+	    status=1; \
+	  fi; \
+	fi; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed' build/ci_test.log | tail -n 1 || status=1; \
 	exit $$status
 
 tools-check:
 	@status=0; \
-	for tool in $(VERILATOR) $(SLANG) $(TOOLS_CI) g++ make; do \
+	for tool in $(VERILATOR) $(SLANG) $(TOOLS_CI) sby yosys g++ make; do \
 	  if ! command -v $$tool > /dev/null; then \
 	    echo "tools-check: $$tool is not installed"; status=1; \
 	  fi; \
@@ -434,9 +444,16 @@ COVERAGE_RESULTS   := $(UNIT_TESTS:%=$(VL_DIR)/unit/%.result) \
 # Only passing runs count. The data of each run is named after its result.
 coverage:
 	@rm -rf $(VL_DIR)/coverage $(COVERAGE_DIR) $(COVERAGE_RESULTS)
-	@mkdir -p $(COVERAGE_DIR)
 	@status=0; \
 	$(MAKE) test SIMS=verilator || status=1; \
+	$(MAKE) coverage-report || status=1; \
+	exit $$status
+
+# Merge and score the data that the last test run left
+coverage-report:
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	@status=0; \
 	data=$$(cat $(COVERAGE_RESULTS) 2>/dev/null | awk -F'\t' \
 	  '$$1 == "PASS" { print "$(VL_DIR)/coverage/" $$3 "." $$4 ".dat" }' \
 	  || true); \
@@ -462,6 +479,34 @@ coverage:
 	  echo "coverage: FAILED, report in $(COVERAGE_DIR)/report.txt"; exit 1; \
 	fi; \
 	echo "coverage: met, report in $(COVERAGE_DIR)/report.txt"
+
+# ============================================================================
+# Measured targets
+# ============================================================================
+
+MEASURE_DIR  := build/measure
+MEASURE_RUNS := miss_latency:MISS_LATENCY throughput:THROUGHPUT \
+                stale_bits:STALE_PCT silent_cluster:FENCE_CYCLES
+
+# Each run of the four-state simulator prints its figure on one line, and a
+# run that fails or prints none fails the target.
+measure:
+	@mkdir -p $(MEASURE_DIR)
+	@status=0; \
+	for run in $(MEASURE_RUNS); do \
+	  test=$${run%%:*}; key=$${run##*:}; log=$(MEASURE_DIR)/$$test.log; \
+	  mkdir -p $(MEASURE_DIR)/cache.$$test; \
+	  if timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(TOP_TB),-f $(TOP_TB_LIST) \
+	      +test=$$test +seed=1,1,$(MEASURE_DIR)/cache.$$test) > $$log 2>&1 \
+	      && grep -q 'TEST PASSED' $$log && grep -q "^$$key" $$log; then \
+	    echo "measure: $$(grep -m1 "^$$key" $$log)"; \
+	  else \
+	    echo "measure: FAILED $$test, see $$log"; \
+	    grep -m1 "^$$key" $$log || true; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # ============================================================================
 # Formal proofs
