@@ -9,8 +9,10 @@ Congaree-HN Coherent Home Node: Known Issues
 1 Open items
 ============
 
-Each line below is a failing test, a missed target or a feature not yet
-built, with its reason.
+Each row below is a failing test, a missed target, a feature not yet built
+or a weakness found by a test, a proof or a reading of the design, with its
+reason. A release needs every row closed except the weaknesses that are
+accepted in writing.
 
 .. list-table::
    :header-rows: 1
@@ -20,6 +22,52 @@ built, with its reason.
      - Reason
    * - Poisoned entries can fill a set
      - A set whose unpinned ways are all poisoned answers every miss with
-       error 10 until software clears one poisoned line with MakeInvalid, so
-       healthy clusters lose service in that set. A separate table for lost
-       lines is not built.
+       error 10 until software clears a poisoned line with MakeInvalid, so
+       healthy clusters lose service in that set. The syndrome names the set
+       but not the poisoned lines. A separate table for lost lines is not
+       built (``case_poison_full_set`` shows the behaviour).
+   * - Invalid write data from the owner of an OW line
+     - The write-back lookup leaves SC of the sharers, and data marked
+       invalid from the recorded owner is dropped, so memory stays stale
+       under an SC entry. Only a misbehaving owner can cause it. No test
+       covers it.
+   * - A snoop request waits for room at every target
+     - The snoop engine takes a request only when every target's queue has
+       room, so a cluster without SNP credits holds up snoops to the others
+       until it is fenced (at most the timeout).
+   * - Scrub probes under heavy traffic
+     - With six clusters busy on two sets, probes found every way pinned and
+       sent no query for about 8,000 cycles. The ``scrub_crossing`` test runs
+       lighter traffic to reach the crossing.
+   * - Timing at 333 MHz
+     - Synthesis of the full design (``make synth``) gave a worst setup slack
+       of -111.9 ps before the decide-stage read was registered ahead of the
+       memory read queue, and -85.4 ps on the response queue's FIFO count.
+       The figure after that change is in the README.
+   * - Cell count
+     - ``make synth`` counts about 276,000 cells at the default build against
+       the plan's 40,000 to 80,000. The tracker entries, the per-cluster data
+       FIFOs and the tracker's line array take most of them.
+   * - Hold at the fast corner
+     - ``make pnr`` (tracker of 16 entries) routed every net with no router
+       DRC violation and met setup at both corners and hold at the slow one,
+       but missed hold at the fast corner by 2.8 ps on the removal checks of
+       ``rst_n``. A reset synchronizer, or reset constraints that credit the
+       clock latency upstream, would close it.
+   * - Equivalence of the routed netlist
+     - The equivalence check gave no answer within 1,500 s on the routed
+       netlist, with 2,210 registers left unpaired. A unit-by-unit check is
+       not built.
+   * - Line and branch coverage
+     - The last coverage run (``make coverage``) was below 90% and predates
+       most top-level tests. See the README for the current figure.
+   * - Bounded proofs
+     - The memory port proofs (depth 9 and 12) and the tracker order proof
+       (depth 8, requests only) are bounded, not full.
+   * - Pipeline cases from the models
+     - The three snoop filter pipeline cases of the protocol models depend on
+       exact cycle placement, which the ports do not control. The snoop
+       filter's own testbench covers the bypass patterns instead.
+   * - CI time
+     - The Verilator builds of the full design take several minutes each,
+       so ``make ci`` runs well past the ten-minute aim.
