@@ -389,7 +389,7 @@ bind cghn_mem cghn_mem_props u_cghn_mem_props (
     .rst_n                   (rst_n),
     .sf_mem_rd_valid         (sf_mem_rd_valid),
     .sf_mem_rd               (sf_mem_rd),
-    .sf_rd_taken             (u_ar.new_taken),
+    .sf_rd_taken             (!u_ar.late_valid_q || u_ar.new_taken),
     .trk_mem_rd_valid        (trk_mem_rd_valid),
     .trk_mem_rd              (trk_mem_rd),
     .mem_trk_rd_ready        (mem_trk_rd_ready),
