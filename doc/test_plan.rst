@@ -2,9 +2,9 @@
 .. test_plan.rst : top-level testbench, checks, tests and cover points
 .. ============================================================================
 
-========================================
+=========================================
 Congaree-HN Coherent Home Node: Test Plan
-========================================
+=========================================
 
 1 Testbench
 ===========
@@ -104,7 +104,7 @@ Response type and granted state allowed for the request                 6.1, 8.2
 Comp for Upgrade only while the requester holds S (UC) or O (UD)        8.2
 Error codes of injected faults, and no other error unless poison or
 memory errors allow it                                                  9.1, 9.2
-CompData and every load carry the last written value of the line       6.3
+CompData and every load carry the last written value of the line        6.3
 Single writer or many readers, at most one O, at every cycle            8.1
 A cluster granted UC or UD is the only holder                           8.1
 No copy held from before a CleanInvalid or MakeInvalid at its Comp      6.5
@@ -148,8 +148,8 @@ Test                       Covers                                              S
 ``reset_mid_traffic``      block reset in mid-traffic, APB access in the       10
                            first cycle after reset, a request in the first
                            cycle after the first credit
-``random_mix``             six clusters, random reads and writes with sharing, 8, 11
-                           silent drops and the scrubber
+``random_mix``             every cluster, random reads and writes with         8, 11
+                           sharing, silent drops and the scrubber
 ``silent_cluster``         a cluster goes silent, is fenced within 4,096       9.3, 9.4
                            cycles, the others finish, and it joins again
 ``registers``              reset values, unlisted offsets, read-back, init     13
@@ -175,8 +175,111 @@ Test                       Covers                                              S
                            8 until MakeInvalid
 ``throughput``             six clusters, 40-cycle memory, at least 0.425       14
                            lines per cycle
+``stale_bits``             six clusters dropping 30% of clean lines silently,  1, 8.3
+                           scrubber at one probe per 16 cycles, stale bits
+                           under 10% of valid entries
 ``case_*``                 the directed cases of the protocol model            8.3, 9.4
+``case_replay_victim``     a woken read waits to replay while its line is      8.4, 11
+                           chosen as a victim, and reads the last written
+                           value
+``case_sfpipe_*``          two ops on one set of the snoop filter, a few       8.4, 11
+                           cycles apart
 =========================  ==================================================  =============
+
+3.1 Builds
+----------
+
+Every test runs at the default build, and a set of them also runs at the
+smallest, middle and largest builds below. The build is chosen by the defines
+of its file list, and a line of ``dv/tests/top.list`` names the build after
+the seed.
+
+=========  ========  ========  ====  =======
+Build      Clusters  Sets      Ways  Tracker
+=========  ========  ========  ====  =======
+``min``    2         256       4     16
+default    6         2,048     8     64
+``mid``    9         1,024     8     32
+``max``    16        4,096     16    128
+=========  ========  ========  ====  =======
+
+A test names its clusters by role, and the roles are taken from the clusters
+of the build. The cluster that goes silent or is fenced is always the last
+one, and other roles fold onto the remaining clusters, so two roles can share
+a cluster in the smallest build. A test whose roles need more distinct
+clusters than the build has fails at once with the number it needs. This
+applies to most outcome table tests, which need four clusters, and to the
+throughput and stale-bit measurements, which need six. Such runs are not
+listed.
+
+3.2 Measurements
+----------------
+
+Four tests measure a target of the specification and print one line that can
+be searched in the log. Each fails when its target is missed.
+
+==================  =========================================  ==========================  ========
+Test                Line printed                               Target                      Section
+==================  =========================================  ==========================  ========
+``miss_latency``    ``MISS_LATENCY <n>``                       at most 6 cycles            14
+``throughput``      ``THROUGHPUT <x> lines per cycle``         at least 0.425              14
+``silent_cluster``  ``FENCE_CYCLES <n>``                       at most 4,096 cycles        14
+``stale_bits``      ``STALE_PCT <x>``                          under 10                    1
+==================  =========================================  ==========================  ========
+
+The throughput test runs six clusters with random reads, stores and
+write-backs, no maintenance, and a memory latency fixed at 40 cycles. After
+2,000 cycles of warm-up it counts, over 5,000 cycles, the beats that leave the
+home's data buffers: DAT beats to the clusters and W beats accepted by memory.
+Snoop data forwarded to a requester therefore counts once, and write data that
+the home drops does not count.
+
+The silent-cluster test makes the last cluster own four lines outside the
+random pool, then silences it and has the other clusters read those lines.
+The fence time is counted from the cycle in which the cluster goes silent.
+
+The stale-bit test runs six clusters on a pool of 1,024 lines spread over
+every set, each with a cache of 64 lines, a request chance of 30% per cycle
+and 30% of clean lines dropped silently. The scrubber probes once every 16
+cycles. After two walks of the scrubber over every set, the test samples the
+snoop filter every 256 cycles for another two walks. A presence bit is stale
+when its cluster holds no copy of the line and has no request outstanding
+for it, and the figure is the sum of stale bits over the sum of valid entries
+across the samples. This is the only test that reads the design's state: one
+task copies the entry arrays of the snoop filter from the storage of their
+RAM tiles, read only, and decodes them with the entry format of the package.
+
+3.3 Review cases
+----------------
+
+The review cases of the snoop filter pipeline name cycles of the pipeline,
+which the ports do not control. Each test sends the two requests of its case
+to one set from two clusters, sweeps the gap between them over a few cycles,
+and checks the outcome through later requests and the testbench invariants.
+Exact cycle placement inside the pipeline is not controlled from the ports,
+so a passing run shows that the pattern was offered, not that each cycle of
+the case was hit.
+
+==============================  ========================================================
+Test                            Stimulus and check
+==============================  ========================================================
+``case_replay_victim``          A in UQ dirty, the other ways OW. A slow scrub query of
+                                the set holds a ReadShared of A and a ReadShared of B,
+                                and both are woken when it ends. A must read the
+                                value last written, with a clean grant.
+``case_sfpipe_bypass_gap``      ReadShared of A and of B on an empty set, 0 to 5
+                                cycles apart, with and without the scrubber. Each
+                                line is then read by the other cluster and must
+                                snoop its holder.
+``case_sfpipe_claim_window``    A in SC with one sharer, the other ways OW. ReadShared
+                                of B and of A from two clusters, up to 4 cycles apart
+                                in either order. A ReadUnique of A must then leave no
+                                other copy.
+``case_sfpipe_pinned_window``   one usable way, the others poisoned by a fenced owner.
+                                ReadShared of A and of B, 0 to 5 cycles apart, with
+                                the scrubber at its highest rate. Both are served, and
+                                the holder of A is still snooped.
+==============================  ========================================================
 
 The plusargs below help to debug a failing run and are not used by the test
 list.
@@ -194,8 +297,11 @@ Plusarg                  Effect
 ==============
 
 The checker samples one cover group, ``cg_events``, with an event of the
-cluster models per bin, and holds cover properties on the ports. Every run
-also prints each event count. The cover points are listed below.
+cluster models per bin, and holds cover properties on the ports, each of
+which counts its hits. At the end of every run the testbench prints
+``COVER points <n> of <m>`` and then one line ``COVER <name> <count>`` per
+cover point, so that a coverage target can check that each point was hit in
+at least one run. The cover points are listed below.
 
 ================================  ==============================================================
 Cover point                       Meaning

@@ -89,6 +89,9 @@ package cghn_cluster_pkg;
     int unsigned cache_lines      = 8;
     line_key_t   pool[$];
 
+    // Lines that random traffic never evicts to make room
+    bit          keep_lines[line_key_t];
+
     // Misbehaviour
     bit          silent;
     bit          silent_after_read;
@@ -493,7 +496,9 @@ package cghn_cluster_pkg;
 
     function void evict_some();
       line_key_t lines[$];
-      foreach (cache_state[line]) if (!busy.exists(line)) lines.push_back(line);
+      foreach (cache_state[line]) begin
+        if (!busy.exists(line) && !keep_lines.exists(line)) lines.push_back(line);
+      end
       if (lines.size() != 0) evict_line(lines[$urandom_range(lines.size() - 1)]);
     endfunction
 

@@ -93,25 +93,50 @@ module cghn_tb_checker
     while (cov_events.size() != 0) events_cg.sample(cov_events.pop_front());
   end
 
+  // The conditions are counted by the testbench as well, because not every
+  // simulator runs the action of a cover property.
+  cl_vec_t             coh_ack_before;
+  logic                irq_before;
+  logic [CP_NUM-1:0]   cover_now;
+
+  always @(posedge clk) begin
+    coh_ack_before <= hn_cl_coh_ack;
+    irq_before     <= hn_soc_irq;
+  end
+
+  assign cover_now[CP_ALL_JOINED]       = hn_cl_coh_ack == {N_CLUSTERS{1'b1}};
+  assign cover_now[CP_SNOOP_MULTICAST]  = $countones(hn_cl_snp_valid) > 1;
+  assign cover_now[CP_DAT_ALL_CLUSTERS] = $countones(hn_cl_dat_valid) > 2;
+  assign cover_now[CP_AXI_READ_WRITE]   = hn_axi_arvalid && hn_axi_awvalid;
+  assign cover_now[CP_AXI_RREADY_LOW]   = !hn_axi_rready;
+  assign cover_now[CP_ACK_DROP]         = |(~hn_cl_coh_ack & coh_ack_before);
+  assign cover_now[CP_IRQ]              = hn_soc_irq && irq_before === 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int p = 0; p < CP_NUM; p++) if (cover_now[p] === 1'b1) cover_prop_hit(cover_prop_e'(p));
+    end
+  end
+
   cover_all_joined: cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    hn_cl_coh_ack == {N_CLUSTERS{1'b1}});
+    cover_now[CP_ALL_JOINED]);
 
   cover_snoop_multicast: cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    $countones(hn_cl_snp_valid) > 1);
+    cover_now[CP_SNOOP_MULTICAST]);
 
   cover_dat_all_clusters: cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    $countones(hn_cl_dat_valid) > 2);
+    cover_now[CP_DAT_ALL_CLUSTERS]);
 
   cover_axi_read_write: cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    hn_axi_arvalid && hn_axi_awvalid);
+    cover_now[CP_AXI_READ_WRITE]);
 
   cover_axi_rready_low: cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    !hn_axi_rready);
+    cover_now[CP_AXI_RREADY_LOW]);
 
   cover_ack_drop: cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    |(~hn_cl_coh_ack & $past(hn_cl_coh_ack)));
+    cover_now[CP_ACK_DROP]);
 
   cover_irq: cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    $rose(hn_soc_irq));
+    cover_now[CP_IRQ]);
 
 endmodule

@@ -170,6 +170,36 @@ package cghn_tb_pkg;
     cov_count[event_kind]++;
   endfunction
 
+  // Cover properties at the ports, counted by name
+  typedef enum int {
+    CP_ALL_JOINED,
+    CP_SNOOP_MULTICAST,
+    CP_DAT_ALL_CLUSTERS,
+    CP_AXI_READ_WRITE,
+    CP_AXI_RREADY_LOW,
+    CP_ACK_DROP,
+    CP_IRQ,
+    CP_NUM
+  } cover_prop_e;
+
+  int unsigned cover_prop_count[CP_NUM];
+
+  function automatic void cover_prop_hit(cover_prop_e prop);
+    cover_prop_count[prop]++;
+  endfunction
+
+  function automatic string cover_prop_name(cover_prop_e prop);
+    case (prop)
+      CP_ALL_JOINED:       return "cover_all_joined";
+      CP_SNOOP_MULTICAST:  return "cover_snoop_multicast";
+      CP_DAT_ALL_CLUSTERS: return "cover_dat_all_clusters";
+      CP_AXI_READ_WRITE:   return "cover_axi_read_write";
+      CP_AXI_RREADY_LOW:   return "cover_axi_rready_low";
+      CP_ACK_DROP:         return "cover_ack_drop";
+      default:             return "cover_irq";
+    endcase
+  endfunction
+
   // ==========================================================================
   // Header parity
   // ==========================================================================

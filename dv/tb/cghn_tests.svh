@@ -31,6 +31,37 @@
   endtask
 
   // ==========================================================================
+  // Cluster roles
+  // ==========================================================================
+
+  // A role folds onto the clusters of the build, so two roles can share a
+  // cluster in a small build.
+  function automatic int role(int preferred);
+    return preferred % N_CLUSTERS;
+  endfunction
+
+  function automatic int last_cluster();
+    return N_CLUSTERS - 1;
+  endfunction
+
+  // Role among the clusters other than the last one
+  function automatic int survivor(int preferred);
+    return N_CLUSTERS > 1 ? preferred % (N_CLUSTERS - 1) : 0;
+  endfunction
+
+  function automatic int all_but(int cluster);
+    return CL_ALL & ~(1 << cluster);
+  endfunction
+
+  // A test whose roles cannot share a cluster fails on a smaller build
+  function automatic void need_clusters(int count);
+    if (N_CLUSTERS < count) begin
+      fail($sformatf("test %s needs %0d clusters, the build has %0d", test_name, count,
+                     N_CLUSTERS));
+    end
+  endfunction
+
+  // ==========================================================================
   // First tests
   // ==========================================================================
 
@@ -112,10 +143,12 @@
     line_key_t line;
     int        ticket;
     int        snoops;
+    int        reader;
     fault_e    faults[4];
     err_e      codes[4];
 
     make_pool(1, 8);
+    reader = N_CLUSTERS > 2 ? 2 : 0;
     line = pool[0];
     join_clusters(CL_ALL & ~1);
 
@@ -151,9 +184,9 @@
     cycles(50);
     if (cl[1].snoops_seen != snoops) fail("a refused request snooped the owner");
     expect_state(1, line, CL_M);
-    do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    do_request(reader, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
     expect_state(1, line, CL_O);
-    expect_state(2, line, CL_S);
+    expect_state(reader, line, CL_S);
 
     wait_quiet();
     check_syndromes();
@@ -171,6 +204,8 @@
     join_clusters(CL_ALL);
     do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
 
+    // Cluster 1 keeps the line dirty, so the original meets UQ(1)
+    cl[1].keep_lines[line] = 1'b1;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       cl[c].issue_pct       = 80;
       cl[c].max_outstanding = 16;
@@ -249,16 +284,16 @@
     cycles(1500);
 
     // Leave in mid-traffic, then join again
-    cl[2].coh_leave();
-    wait_link_off(2);
+    cl[role(2)].coh_leave();
+    wait_link_off(role(2));
     cycles(200);
-    join_clusters(1 << 2);
-    cl[2].start_random(300);
+    join_clusters(1 << role(2));
+    cl[role(2)].start_random(300);
     cycles(1000);
 
     // Leave for good while the others finish
-    cl[4].coh_leave();
-    wait_link_off(4);
+    cl[role(4)].coh_leave();
+    wait_link_off(role(4));
     wait_idle(CL_ALL);
     wait_quiet();
     pass();
@@ -268,6 +303,7 @@
     logic [APB_DATA_W-1:0] data;
     logic                  slverr;
     int                    first;
+    int                    stale;
     longint                release_cycle;
 
     make_pool(3, 10);
@@ -275,8 +311,9 @@
     random_setup(100000);
     cycles(1200 + $urandom_range(400));
 
-    // Reset in the middle of a cycle; cluster 3 keeps coh_req high
-    cl[3].keep_req_in_reset = 1'b1;
+    // Reset in the middle of a cycle; the last cluster keeps coh_req high
+    stale = last_cluster();
+    cl[stale].keep_req_in_reset = 1'b1;
     @(negedge clk);
     rst_n = 1'b0;
     cycles(1);
@@ -293,18 +330,20 @@
 
     // A request waits in cluster 0 for the first credit after the walk
     first = cl[0].read_shared(pool[0]);
-    for (int c = 0; c < N_CLUSTERS; c++) if (c != 3) cl[c].coh_join();
-    wait_until_joined(CL_ALL & ~(1 << 3));
+    for (int c = 0; c < N_CLUSTERS; c++) if (c != stale) cl[c].coh_join();
+    wait_until_joined(all_but(stale));
     $display("JOIN_AFTER_RESET %0d", cl[0].join_cycle - release_cycle);
     wait_done(0, first);
     if (cl[0].results[first].kind != END_DATA) fail("first request after reset failed");
 
-    // Cluster 3 gets no coh_ack until it drops coh_req and joins again
+    // The stale cluster gets no coh_ack until it drops coh_req and joins again
     cycles(500);
-    if (hn_cl_coh_ack[3]) fail("coh_ack for a cluster whose coh_req stayed high through reset");
-    cl[3].drop_stale();
+    if (hn_cl_coh_ack[stale]) begin
+      fail("coh_ack for a cluster whose coh_req stayed high through reset");
+    end
+    cl[stale].drop_stale();
     cycles(4);
-    join_clusters(1 << 3);
+    join_clusters(1 << stale);
 
     random_setup(300);
     wait_idle(CL_ALL);
@@ -333,45 +372,47 @@
   // ==========================================================================
 
   task automatic test_silent_cluster();
-    longint silent_start;
-    int     others;
+    longint    silent_start;
+    int        others;
+    int        silent;
+    line_key_t owned[4];
     make_pool(3, 8);
     join_clusters(CL_ALL);
-    others = CL_ALL & ~(1 << 5);
+    silent = last_cluster();
+    others = all_but(silent);
 
-    // Cluster 5 owns some lines dirty, then stops answering
-    for (int i = 0; i < 4; i++) do_request(5, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
-    for (int c = 0; c < 5; c++) cl[c].start_random(400);
-    cycles(100);
-    cl[5].silent = 1'b1;
-    silent_start = cycle;
-    for (int i = 0; i < 4; i++) begin
-      if (!cl[i].busy.exists(pool[i]) && cl[i].state_of(pool[i]) == CL_I) begin
-        void'(cl[i].read_shared(pool[i]));
-      end
+    // The last cluster owns lines outside the pool dirty, so random traffic
+    // cannot take them before it stops answering
+    foreach (owned[i]) begin
+      owned[i] = line_at(400 + i, 1);
+      do_request(silent, REQ_READ_UNIQUE, owned[i], END_DATA, GRANT_UC, 1'b1);
     end
-    while (cl[5].fences == 0) begin
+    for (int c = 0; c < silent; c++) cl[c].start_random(400);
+    cycles(100);
+    cl[silent].silent = 1'b1;
+    silent_start = cycle;
+    foreach (owned[i]) void'(cl[survivor(i)].read_shared(owned[i]));
+    while (cl[silent].fences == 0) begin
       cycles(1);
       if (cycle - silent_start > 4096) fail("silent cluster not fenced within 4096 cycles");
     end
-    $display("FENCE_CYCLES %0d", cl[5].fence_cycle - silent_start);
+    $display("FENCE_CYCLES %0d", cl[silent].fence_cycle - silent_start);
     wait_idle(others);
     wait_quiet();
-    check_syndrome_source(SYN_TIMEOUT, 5);
+    check_syndrome_source(SYN_TIMEOUT, silent);
 
     // Software unfences the cluster, which then joins again
-    cl[5].silent = 1'b0;
+    cl[silent].silent = 1'b0;
     do begin
       int state;
-      reg_write(REG_UNFENCE, 32'd5);
-      read_coh_state(5, state);
+      reg_write(REG_UNFENCE, 32'(silent));
+      read_coh_state(silent, state);
       if (state == COH_FIELD_IDLE) break;
       if (state != COH_FIELD_FENCED) fail($sformatf("fenced cluster in coherency state %0d", state));
       cycles(100);
     end while (cycle - silent_start < 100000);
-    join_clusters(1 << 5);
-    cl[5].start_random(200);
-    for (int c = 0; c < 5; c++) cl[c].start_random(200);
+    join_clusters(1 << silent);
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].start_random(200);
     wait_idle(CL_ALL);
     wait_quiet();
     pass();
@@ -478,7 +519,7 @@
 
   // States of clusters 0 to 3, one letter each
   function automatic void expect_states(line_key_t line, string states);
-    for (int c = 0; c < states.len(); c++) begin
+    for (int c = 0; c < states.len() && c < N_CLUSTERS; c++) begin
       cl_state_e state;
       case (states[c])
         "S":     state = CL_S;
@@ -537,12 +578,27 @@
     for (int c = 0; c < N_CLUSTERS; c++) cl[c].last_snoop.delete(line);
   endtask
 
+  // Clusters that a table test names
+  function automatic int table_clusters(string table_name);
+    case (table_name)
+      "table_rs_inv", "table_rs_uq_dirty", "table_rs_uq_clean", "table_rs_uq_miss",
+      "table_ru_inv", "table_ru_uq_dirty", "table_ru_uq_clean", "table_ru_uq_miss",
+      "table_wb_inv", "table_wb_uq", "table_ev_inv", "table_ev_uq", "table_cs_inv",
+      "table_cs_uq_dirty", "table_ci_inv", "table_ci_uq_dirty", "table_mi_inv",
+      "table_mi_uq_dirty":
+      return 2;
+      "table_ev_sc": return 5;
+      default: return 4;
+    endcase
+  endfunction
+
   task automatic test_table(string table_name);
     line_key_t  line;
     line_data_t mem_before;
     int         ticket;
     int         snoops;
 
+    need_clusters(table_clusters(table_name));
     make_pool(1, 4);
     line = line_at(300, 1);
     join_clusters(CL_ALL);
@@ -852,7 +908,9 @@
       cl[c].issue_pct       = 4;
     end
     join_clusters(CL_ALL);
-    random_setup(800);
+
+    // The walk is longer on a larger snoop filter, so the traffic lasts longer
+    random_setup(SF_SETS > 2048 ? 800 * SF_SETS / 2048 : 800);
     wait_idle(CL_ALL);
     wait_quiet();
     begin
@@ -869,38 +927,36 @@
   // Stale bits of silently dropped lines are found and cleared by the walk
   task automatic test_scrub_stale();
     logic [31:0] clears;
+    int          holders[$];
+    int          reader;
     make_pool(4, 2, 1, 1);
+    for (int c = 1; c <= 2 && c < N_CLUSTERS; c++) holders.push_back(c);
+    reader = N_CLUSTERS > 3 ? 3 : 0;
     join_clusters(CL_ALL);
     foreach (pool[i]) begin
-      do_request(1, REQ_READ_SHARED, pool[i], END_DATA, GRANT_UC);
-      do_request(2, REQ_READ_SHARED, pool[i], END_DATA, GRANT_SC);
-      cl[1].drop(pool[i]);
-      cl[2].drop(pool[i]);
+      foreach (holders[h]) begin
+        do_request(holders[h], REQ_READ_SHARED, pool[i], END_DATA, h == 0 ? GRANT_UC : GRANT_SC);
+      end
+      foreach (holders[h]) cl[holders[h]].drop(pool[i]);
     end
-    foreach (pool[i]) begin
-      cl[1].last_snoop.delete(pool[i]);
-      cl[2].last_snoop.delete(pool[i]);
-    end
+    foreach (pool[i]) foreach (holders[h]) cl[holders[h]].last_snoop.delete(pool[i]);
     reg_write(REG_SCRUB_INTERVAL, 32'd1);
     reg_write(REG_CTRL, 32'h1);
     cycles(4 * SF_SETS);
     reg_write(REG_CTRL, 32'h0);
     reg_read(REG_CNT_CLEARS, clears);
     $display("SCRUB clears %0d queries %0d", clears, cov_count[EV_SNP_QUERY]);
-    foreach (pool[i]) begin
-      expect_snooped(1, pool[i], SNP_QUERY);
-      expect_snooped(2, pool[i], SNP_QUERY);
+    foreach (pool[i]) foreach (holders[h]) expect_snooped(holders[h], pool[i], SNP_QUERY);
+    if (clears < holders.size() * pool.size()) begin
+      fail($sformatf("scrubber cleared %0d stale bits of %0d", clears,
+                     holders.size() * pool.size()));
     end
-    if (clears < 2 * pool.size()) fail($sformatf("scrubber cleared %0d stale bits of %0d", clears,
-                                                 2 * pool.size()));
 
     // Cleared bits are not snooped again
     foreach (pool[i]) begin
-      cl[1].last_snoop.delete(pool[i]);
-      cl[2].last_snoop.delete(pool[i]);
-      do_request(3, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC);
-      expect_not_snooped(1, pool[i]);
-      expect_not_snooped(2, pool[i]);
+      foreach (holders[h]) cl[holders[h]].last_snoop.delete(pool[i]);
+      do_request(reader, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC);
+      foreach (holders[h]) expect_not_snooped(holders[h], pool[i]);
     end
     wait_quiet();
     pass();
@@ -924,36 +980,40 @@
     pass();
   endtask
 
-  // Cluster 5 is fenced while it owns dirty lines; the lines answer error 8
-  // until MakeInvalid, which leaves the memory value
+  // The last cluster is fenced while it owns dirty lines; the lines answer
+  // error 8 until MakeInvalid, which leaves the memory value
   task automatic test_fence_dirty_lines();
     int ticket;
+    int fenced;
     make_pool(1, 8);
+    fenced = last_cluster();
     reg_write(REG_TIMEOUT, 32'd256);
     join_clusters(CL_ALL);
-    for (int i = 0; i < 3; i++) do_request(5, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
-    do_request(5, REQ_READ_SHARED, pool[3], END_DATA, GRANT_UC);
-    cl[5].silent = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      do_request(fenced, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
+    end
+    do_request(fenced, REQ_READ_SHARED, pool[3], END_DATA, GRANT_UC);
+    cl[fenced].silent = 1'b1;
 
     // The first read waits on the silent owner and ends the wait by the fence
-    ticket = cl[0].read_shared(pool[0]);
-    wait_done(0, ticket);
-    expect_result(0, ticket, END_ERROR, GRANT_I, ERR_POISON);
-    if (cl[5].fences == 0) fail("silent owner not fenced");
+    ticket = cl[survivor(0)].read_shared(pool[0]);
+    wait_done(survivor(0), ticket);
+    expect_result(survivor(0), ticket, END_ERROR, GRANT_I, ERR_POISON);
+    if (cl[fenced].fences == 0) fail("silent owner not fenced");
     for (int i = 0; i < 4; i++) begin
-      ticket = cl[1].read_unique(pool[i], 1'b0);
-      wait_done(1, ticket);
-      expect_result(1, ticket, END_ERROR, GRANT_I, ERR_POISON);
+      ticket = cl[survivor(1)].read_unique(pool[i], 1'b0);
+      wait_done(survivor(1), ticket);
+      expect_result(survivor(1), ticket, END_ERROR, GRANT_I, ERR_POISON);
     end
-    do_request(2, REQ_EVICT, pool[1], END_COMP);
+    do_request(survivor(2), REQ_EVICT, pool[1], END_COMP);
 
     // MakeInvalid clears the poison
     for (int i = 0; i < 4; i++) begin
-      do_request(2, REQ_MAKE_INVALID, pool[i], END_COMP);
-      do_request(3, REQ_READ_SHARED, pool[i], END_DATA, GRANT_UC);
+      do_request(survivor(2), REQ_MAKE_INVALID, pool[i], END_COMP);
+      do_request(survivor(3), REQ_READ_SHARED, pool[i], END_DATA, GRANT_UC);
     end
     wait_quiet();
-    check_syndrome_source(SYN_FENCE, 5);
+    check_syndrome_source(SYN_FENCE, fenced);
     pass();
   endtask
 
@@ -961,13 +1021,18 @@
   // Throughput
   // ==========================================================================
 
+  localparam int THROUGHPUT_CLUSTERS = 6;
+
+  // Six clusters send a random read and write mix to a 40-cycle memory
   task automatic test_throughput();
     longint start_cycle;
     longint start_beats;
     real    lines_per_cycle;
+    need_clusters(THROUGHPUT_CLUSTERS);
     make_pool(64, 8, 0);
     u_mem.fixed_latency = 1'b1;
-    for (int c = 0; c < N_CLUSTERS; c++) begin
+    u_mem.fixed_cycles  = 40;
+    for (int c = 0; c < THROUGHPUT_CLUSTERS; c++) begin
       cl[c].issue_pct       = 100;
       cl[c].max_outstanding = 16;
       cl[c].cache_lines     = 64;
@@ -975,7 +1040,7 @@
       cl[c].snoop_delay_max = 0;
     end
     join_clusters(CL_ALL);
-    random_setup(100000);
+    for (int c = 0; c < THROUGHPUT_CLUSTERS; c++) cl[c].start_random(100000);
     cycles(2000);
     start_cycle = cycle;
     start_beats = data_beats;
@@ -985,8 +1050,9 @@
     for (int c = 0; c < N_CLUSTERS; c++) cl[c].ops_left = 0;
     wait_idle(CL_ALL);
     wait_quiet();
-    if (lines_per_cycle < 0.425) begin
-      fail($sformatf("throughput %0.3f lines per cycle, the target is 0.425", lines_per_cycle));
+    if (lines_per_cycle < THROUGHPUT_TARGET) begin
+      fail($sformatf("throughput %0.3f lines per cycle, the target is %0.3f", lines_per_cycle,
+                     THROUGHPUT_TARGET));
     end
     pass();
   endtask
@@ -1012,21 +1078,25 @@
     end while (status[STATUS_WALK_BUSY]);
   endtask
 
-  // The last sharer of a poisoned line evicts it; the poison stays
+  // The last sharer of a poisoned line evicts it; the poison stays. The last
+  // cluster is the one fenced in each case below.
   task automatic test_case_poison_last_sharer();
     line_key_t line;
     int        ticket;
+    int        fenced;
+    need_clusters(4);
+    fenced = last_cluster();
     make_pool(1, 4);
     line = pool[0];
     reg_write(REG_TIMEOUT, 32'd256);
     join_clusters(CL_ALL);
-    do_request(5, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    do_request(fenced, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
     do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-    cl[5].silent = 1'b1;
+    cl[fenced].silent = 1'b1;
     ticket = cl[2].read_shared(line);
     wait_done(2, ticket);
     expect_result(2, ticket, END_ERROR, GRANT_I, ERR_POISON);
-    wait_fenced(5);
+    wait_fenced(fenced);
     wait_walk_done();
     do_request(1, REQ_EVICT, line, END_COMP);
     ticket = cl[3].read_shared(line);
@@ -1042,18 +1112,21 @@
   task automatic test_case_poison_full_set();
     line_key_t new_line;
     int        ticket;
+    int        fenced;
+    need_clusters(3);
+    fenced = last_cluster();
     pool.delete();
     for (int tag = 0; tag < SF_WAYS; tag++) pool.push_back(line_at(91, tag));
     new_line = line_at(91, SF_WAYS + 3);
     reg_write(REG_TIMEOUT, 32'd256);
     join_clusters(CL_ALL);
-    cl[5].cache_lines = 2 * SF_WAYS;
-    foreach (pool[i]) do_request(5, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
-    cl[5].silent = 1'b1;
+    cl[fenced].cache_lines = 2 * SF_WAYS;
+    foreach (pool[i]) do_request(fenced, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
+    cl[fenced].silent = 1'b1;
     ticket = cl[1].read_shared(pool[0]);
     wait_done(1, ticket);
     expect_result(1, ticket, END_ERROR, GRANT_I, ERR_POISON);
-    wait_fenced(5);
+    wait_fenced(fenced);
     wait_walk_done();
     check_syndromes();
     ticket = cl[1].read_shared(new_line);
@@ -1069,15 +1142,18 @@
   task automatic test_case_fence_shared_requester(bit dirty);
     line_key_t line;
     int        ticket;
+    int        fenced;
+    need_clusters(3);
+    fenced = last_cluster();
     make_pool(1, 4);
     line = pool[0];
     reg_write(REG_TIMEOUT, 32'd256);
     join_clusters(CL_ALL);
     if (dirty) do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
     else do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
-    cl[5].silent_after_read = 1'b1;
-    do_request(5, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-    wait_fenced(5);
+    cl[fenced].silent_after_read = 1'b1;
+    do_request(fenced, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    wait_fenced(fenced);
     expect_state(1, line, dirty ? CL_O : CL_S);
     do_request(2, REQ_READ_UNIQUE, line, END_DATA, dirty ? GRANT_UD : GRANT_UC);
     expect_snooped(1, line, dirty ? SNP_UNIQUE : SNP_INVALID);
@@ -1090,16 +1166,19 @@
   task automatic test_case_upgrade_sharer_fenced();
     line_key_t line;
     int        ticket;
+    int        fenced;
+    need_clusters(3);
+    fenced = last_cluster();
     make_pool(1, 4);
     line = pool[0];
     reg_write(REG_TIMEOUT, 32'd256);
     join_clusters(CL_ALL);
     do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
-    do_request(5, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-    cl[5].silent_after_read = 1'b1;
-    do_request(5, REQ_UPGRADE, line, END_DATA, GRANT_UD);
+    do_request(fenced, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    cl[fenced].silent_after_read = 1'b1;
+    do_request(fenced, REQ_UPGRADE, line, END_DATA, GRANT_UD);
     expect_snooped(1, line, SNP_UNIQUE);
-    wait_fenced(5);
+    wait_fenced(fenced);
     ticket = cl[2].read_shared(line);
     wait_done(2, ticket);
     expect_result(2, ticket, END_ERROR, GRANT_I, ERR_POISON);
@@ -1113,6 +1192,9 @@
     line_key_t others[$];
     line_key_t new_line;
     int        ticket;
+    int        fenced;
+    need_clusters(5);
+    fenced = last_cluster();
     owned = line_at(93, 0);
     for (int tag = 1; tag < SF_WAYS; tag++) others.push_back(line_at(93, tag));
     new_line = line_at(93, SF_WAYS + 1);
@@ -1122,24 +1204,343 @@
 
     // The UQ line is the oldest and the other ways hold OW lines, so the
     // UQ line is the victim
-    do_request(5, REQ_READ_UNIQUE, owned, END_DATA, GRANT_UC, 1'b1);
+    do_request(fenced, REQ_READ_UNIQUE, owned, END_DATA, GRANT_UC, 1'b1);
     cl[1].cache_lines = 2 * SF_WAYS;
     cl[2].cache_lines = 2 * SF_WAYS;
     foreach (others[i]) begin
       do_request(1, REQ_READ_UNIQUE, others[i], END_DATA, GRANT_UC, 1'b1);
       do_request(2, REQ_READ_SHARED, others[i], END_DATA, GRANT_SC);
     end
-    cl[5].silent = 1'b1;
+    cl[fenced].silent = 1'b1;
 
     ticket = cl[3].read_shared(new_line);
     wait_done(3, ticket);
     if (cl[3].results[ticket].kind != END_DATA && cl[3].results[ticket].err != ERR_SET_FULL) begin
       fail("request behind the back-invalidation neither served nor refused as set full");
     end
-    wait_fenced(5);
+    wait_fenced(fenced);
     ticket = cl[4].read_shared(owned);
     wait_done(4, ticket);
     expect_result(4, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Stale presence bits
+  // ==========================================================================
+
+  localparam int STALE_CLUSTERS = 6;
+  localparam int STALE_SAMPLE   = 256;
+
+  // Counts valid entries, and presence bits whose cluster holds no copy and
+  // has no request outstanding for the line
+  task automatic count_stale_bits(output int stale_bits, output int valid_entries,
+                                 output int held_bits);
+    sf_image_take = 1'b1;
+    @(negedge clk);
+    #1;
+    sf_image_take = 1'b0;
+    stale_bits    = 0;
+    valid_entries = 0;
+    held_bits     = 0;
+    for (int set = 0; set < SF_SETS; set++) begin
+      sf_set_t entries;
+      entries = sf_set_t'(sf_image[set][ENTRY_RAM_WIDTH-1:0]);
+      for (int way = 0; way < SF_WAYS; way++) begin
+        line_key_t line;
+        if (entries[way].state == SF_INV) continue;
+        valid_entries++;
+        line = line_key_t'({entries[way].tag, set_t'(set)});
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          if (!entries[way].presence[c]) continue;
+          if (cl[c].state_of(line) != CL_I) held_bits++;
+          else if (!cl[c].busy.exists(line)) stale_bits++;
+        end
+      end
+    end
+  endtask
+
+  // Six clusters drop 30% of their clean lines silently while the scrubber
+  // probes once every 16 cycles. The first two walks of the scrubber are
+  // left out of the figure.
+  task automatic test_stale_bits();
+    int     stale_bits;
+    int     valid_entries;
+    int     held_bits;
+    longint stale_sum;
+    longint valid_sum;
+    longint held_sum;
+    longint walk_cycles;
+    real    stale_pct;
+    need_clusters(STALE_CLUSTERS);
+    make_pool(256, 4, 0, SF_SETS / 256);
+    for (int c = 0; c < STALE_CLUSTERS; c++) begin
+      cl[c].silent_drop_pct = 30;
+      cl[c].cache_lines     = 64;
+      cl[c].cmo_pct         = 0;
+    end
+    reg_write(REG_SCRUB_INTERVAL, 32'd16);
+    reg_write(REG_CTRL, 32'h1);
+    join_clusters(CL_ALL);
+    for (int c = 0; c < STALE_CLUSTERS; c++) cl[c].start_random(1000000);
+
+    walk_cycles = 16 * SF_SETS;
+    cycles(2 * walk_cycles);
+    stale_sum = 0;
+    valid_sum = 0;
+    held_sum  = 0;
+    repeat (2 * walk_cycles / STALE_SAMPLE) begin
+      cycles(STALE_SAMPLE);
+      count_stale_bits(stale_bits, valid_entries, held_bits);
+      stale_sum += stale_bits;
+      valid_sum += valid_entries;
+      held_sum  += held_bits;
+    end
+    if (valid_sum == 0) fail("no valid snoop filter entry sampled");
+    stale_pct = 100.0 * real'(stale_sum) / real'(valid_sum);
+    $display("STALE_PCT %0.2f", stale_pct);
+    $display("STALE stale_bits %0d held_bits %0d valid_entries %0d samples %0d", stale_sum,
+             held_sum, valid_sum, 2 * walk_cycles / STALE_SAMPLE);
+
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].ops_left = 0;
+    wait_idle(CL_ALL);
+    reg_write(REG_CTRL, 32'h0);
+    wait_quiet();
+    if (stale_pct >= STALE_TARGET) begin
+      fail($sformatf("stale presence bits %0.2f%% of valid entries, the target is under %0.1f%%",
+                     stale_pct, STALE_TARGET));
+    end
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Review cases
+  // ==========================================================================
+
+  // Fills every way of a set but the first tag's with OW lines
+  task automatic fill_owned(int set, int owner, int sharer);
+    for (int tag = 1; tag < SF_WAYS; tag++) begin
+      do_request(owner, REQ_READ_UNIQUE, line_at(set, tag), END_DATA, GRANT_UC, 1'b1);
+      do_request(sharer, REQ_READ_SHARED, line_at(set, tag), END_DATA, GRANT_SC);
+    end
+  endtask
+
+  function automatic bit query_waiting(int cluster, line_key_t line);
+    foreach (cl[cluster].snoops[i]) begin
+      if (cl[cluster].snoops[i].flit.op == SNP_QUERY &&
+          line_of(cl[cluster].snoops[i].flit.addr) == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A woken read waits to replay while its line is chosen as a victim. A
+  // slow scrub query holds the set, so the read of A and the read of B are
+  // both woken when it ends. The read of A must get the value X last wrote.
+  task automatic test_case_replay_victim();
+    int owner;
+    int reader;
+    int other;
+    int victims;
+    owner  = role(1);
+    reader = 0;
+    other  = role(2);
+    victims = 0;
+    reg_write(REG_SCRUB_INTERVAL, 32'd1);
+    join_clusters(CL_ALL);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      line_key_t line_a;
+      line_key_t line_b;
+      int        set;
+      int        first;
+      int        second;
+      longint    start;
+      set    = 120 + attempt * 7;
+      line_a = line_at(set, 0);
+      line_b = line_at(set, SF_WAYS);
+
+      // A is the only UQ way, so it is the preferred victim
+      fill_owned(set, owner, reader);
+      do_request(owner, REQ_READ_UNIQUE, line_a, END_DATA, GRANT_UC, 1'b1);
+      cl[owner].snoop_delay_min = 40 + 10 * attempt;
+      cl[owner].snoop_delay_max = 40 + 10 * attempt;
+      reg_write(REG_CTRL, 32'h1);
+      start = cycle;
+      while (!query_waiting(owner, line_a)) begin
+        cycles(1);
+        if (cycle - start > 40 * SF_SETS) fail("no scrub query of the line");
+      end
+
+      first = cl[reader].read_shared(line_a);
+      cycles(attempt % 3);
+      second = cl[other].read_shared(line_b);
+      reg_write(REG_CTRL, 32'h0);
+      wait_done(reader, first);
+      wait_done(other, second);
+      expect_result(other, second, END_DATA, GRANT_UC);
+      if (cl[reader].results[first].kind != END_DATA ||
+          cl[reader].results[first].grant == GRANT_UD) begin
+        fail($sformatf("read of the woken line ended %s grant %s",
+                       cl[reader].results[first].kind.name(),
+                       cl[reader].results[first].grant.name()));
+      end
+      if (cl[reader].results[first].grant == GRANT_UC) victims++;
+      cl[owner].snoop_delay_min = 0;
+      cl[owner].snoop_delay_max = 2;
+      wait_idle(CL_ALL);
+    end
+    $display("CASE replay_victim attempts 8 served_after_back_invalidation %0d", victims);
+    wait_quiet();
+    pass();
+  endtask
+
+  // Second op on an empty set two cycles after the first
+  task automatic test_case_sfpipe_bypass_gap();
+    int first_cluster;
+    int second_cluster;
+    first_cluster  = 0;
+    second_cluster = role(1);
+    join_clusters(CL_ALL);
+    for (int pass_number = 0; pass_number < 2; pass_number++) begin
+      if (pass_number == 1) begin
+        reg_write(REG_SCRUB_INTERVAL, 32'd1);
+        reg_write(REG_CTRL, 32'h1);
+      end
+      for (int gap = 0; gap < 6; gap++) begin
+        line_key_t line_a;
+        line_key_t line_b;
+        int        first;
+        int        second;
+        line_a = line_at(200 + 8 * gap + 64 * pass_number, 0);
+        line_b = line_at(200 + 8 * gap + 64 * pass_number, 1);
+        first  = cl[first_cluster].read_shared(line_a);
+        cycles(gap);
+        second = cl[second_cluster].read_shared(line_b);
+        wait_done(first_cluster, first);
+        wait_done(second_cluster, second);
+        expect_result(first_cluster, first, END_DATA, GRANT_UC);
+        expect_result(second_cluster, second, END_DATA, GRANT_UC);
+
+        // Both entries are still there
+        do_request(second_cluster, REQ_READ_SHARED, line_a, END_DATA, GRANT_SC);
+        expect_snooped(first_cluster, line_a, SNP_SHARED);
+        do_request(first_cluster, REQ_READ_SHARED, line_b, END_DATA, GRANT_SC);
+        expect_snooped(second_cluster, line_b, SNP_SHARED);
+      end
+    end
+    reg_write(REG_CTRL, 32'h0);
+    wait_quiet();
+    pass();
+  endtask
+
+  // A read of A admitted while the back-invalidation of A is being created
+  task automatic test_case_sfpipe_claim_window();
+    int requester;
+    int sharer;
+    int other;
+    int verifier;
+    requester = 0;
+    sharer    = role(1);
+    other     = role(2);
+    verifier  = role(3) == requester ? sharer : role(3);
+    join_clusters(CL_ALL);
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].cache_lines = 16 * SF_WAYS;
+    for (int gap = -2; gap < 5; gap++) begin
+      line_key_t line_a;
+      line_key_t line_b;
+      int        set;
+      int        read_a;
+      int        read_b;
+      set    = 300 + 8 * (gap + 2);
+      line_a = line_at(set, 0);
+      line_b = line_at(set, SF_WAYS);
+
+      // A in SC with one sharer, the other ways OW
+      fill_owned(set, sharer, requester);
+      do_request(sharer, REQ_READ_SHARED, line_a, END_DATA, GRANT_UC);
+      do_request(requester, REQ_READ_SHARED, line_a, END_DATA, GRANT_SC);
+      do_request(requester, REQ_EVICT, line_a, END_COMP);
+
+      if (gap < 0) begin
+        read_a = cl[requester].read_shared(line_a);
+        cycles(-gap);
+        read_b = cl[other].read_shared(line_b);
+      end else begin
+        read_b = cl[other].read_shared(line_b);
+        cycles(gap);
+        read_a = cl[requester].read_shared(line_a);
+      end
+      wait_done(requester, read_a);
+      wait_done(other, read_b);
+      if (cl[requester].results[read_a].kind != END_DATA) fail("read of A not served");
+      if (cl[other].results[read_b].kind != END_DATA) fail("read of B not served");
+
+      // A later writer of A must find every copy
+      do_request(verifier, REQ_READ_UNIQUE, line_a, END_DATA, GRANT_UC);
+      if (cl[requester].state_of(line_a) != CL_I) fail("requester kept A past a ReadUnique");
+      wait_idle(CL_ALL);
+    end
+    wait_quiet();
+    pass();
+  endtask
+
+  // A read of B admitted while the read of A takes the only usable way
+  task automatic test_case_sfpipe_pinned_window();
+    int        fenced;
+    int        first_cluster;
+    int        second_cluster;
+    int        ticket;
+    line_key_t probe;
+    need_clusters(3);
+    fenced         = last_cluster();
+    first_cluster  = 0;
+    second_cluster = 1;
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+
+    // Every way but one of each set is poisoned by a fenced owner
+    cl[fenced].cache_lines = 16 * SF_WAYS;
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      for (int tag = 1; tag < SF_WAYS; tag++) begin
+        do_request(fenced, REQ_READ_UNIQUE, line_at(500 + 8 * attempt, tag), END_DATA, GRANT_UC,
+                   1'b1);
+      end
+    end
+    cl[fenced].silent = 1'b1;
+    probe  = line_at(500, 1);
+    ticket = cl[first_cluster].read_shared(probe);
+    wait_done(first_cluster, ticket);
+    expect_result(first_cluster, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(fenced);
+    wait_walk_done();
+
+    reg_write(REG_SCRUB_INTERVAL, 32'd1);
+    reg_write(REG_CTRL, 32'h1);
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      line_key_t line_a;
+      line_key_t line_b;
+      int        read_a;
+      int        read_b;
+      line_a = line_at(500 + 8 * attempt, 0);
+      line_b = line_at(500 + 8 * attempt, SF_WAYS);
+      read_a = cl[first_cluster].read_shared(line_a);
+      cycles(attempt);
+      read_b = cl[second_cluster].read_shared(line_b);
+      wait_done(first_cluster, read_a);
+      wait_done(second_cluster, read_b);
+      expect_result(first_cluster, read_a, END_DATA, GRANT_UC);
+      expect_result(second_cluster, read_b, END_DATA, GRANT_UC);
+
+      // Only one of A and B holds the way, and its holder is still snooped
+      if (cl[first_cluster].state_of(line_a) != CL_I) begin
+        do_request(second_cluster, REQ_READ_UNIQUE, line_a, END_DATA, GRANT_UC);
+        if (cl[first_cluster].state_of(line_a) != CL_I) fail("A kept past a ReadUnique");
+      end
+      wait_idle(CL_ALL & ~(1 << fenced));
+    end
+    reg_write(REG_CTRL, 32'h0);
     wait_quiet();
     pass();
   endtask
@@ -1173,6 +1574,11 @@
       "case_fence_shared_dirty":       test_case_fence_shared_requester(1'b1);
       "case_upgrade_sharer_fenced":    test_case_upgrade_sharer_fenced();
       "case_binv_owner_timeout":       test_case_binv_owner_timeout();
+      "case_replay_victim":            test_case_replay_victim();
+      "case_sfpipe_bypass_gap":        test_case_sfpipe_bypass_gap();
+      "case_sfpipe_claim_window":      test_case_sfpipe_claim_window();
+      "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
+      "stale_bits":                    test_stale_bits();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

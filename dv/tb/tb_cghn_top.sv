@@ -12,6 +12,8 @@ module tb_cghn_top;
   localparam int CL_ALL      = (1 << N_CLUSTERS) - 1;
   localparam int INIT_CYCLES = SF_SETS / 4;
   localparam int MISS_TARGET = 6;
+  localparam real THROUGHPUT_TARGET = 0.425;
+  localparam real STALE_TARGET = 10.0;
 
   // ==========================================================================
   // Signals
@@ -284,11 +286,46 @@ module tb_cghn_top;
     end
   end
 
-  // Lines moved on DAT and WDAT
+  // Beats that leave the data buffers, to a cluster on DAT or to memory on
+  // W. Snoop data forwarded to a requester counts once, and write data that
+  // the home drops does not count.
   longint data_beats = 0;
 
   always @(posedge clk) begin
-    data_beats += $countones(hn_cl_dat_valid) + $countones(cl_hn_wdat_valid);
+    data_beats += $countones(hn_cl_dat_valid) +
+        int'(hn_axi_wvalid === 1'b1 && axi_hn_wready === 1'b1);
+  end
+
+  // ==========================================================================
+  // Snoop filter image
+  // ==========================================================================
+
+  // The stale-bit measurement alone reads the entry arrays of the snoop
+  // filter, through the storage of their RAM tiles. Every build keeps the
+  // entry arrays in 256 by 256 macros.
+  localparam int ENTRY_RAM_WIDTH   = SF_WAYS * ENTRY_W;
+  localparam int TILE_ROWS         = 256;
+  localparam int TILE_BITS         = 256;
+  localparam int ENTRY_RAM_TILES   = (ROWS + TILE_ROWS - 1) / TILE_ROWS;
+  localparam int ENTRY_RAM_COLUMNS = (ENTRY_RAM_WIDTH + TILE_BITS - 1) / TILE_BITS;
+
+  logic [ENTRY_RAM_COLUMNS*TILE_BITS-1:0] sf_image[SF_SETS];
+  bit                                     sf_image_take = 1'b0;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_sf_bank
+    for (genvar r = 0; r < ENTRY_RAM_TILES; r++) begin : g_tile
+      for (genvar c = 0; c < ENTRY_RAM_COLUMNS; c++) begin : g_column
+        always @(negedge clk) begin
+          if (sf_image_take) begin
+            for (int a = 0; a < TILE_ROWS && r * TILE_ROWS + a < ROWS; a++) begin
+              sf_image[(r*TILE_ROWS+a)*BANKS+b][c*TILE_BITS+:TILE_BITS] =
+                  u_dut.u_sf.g_bank[b].u_bank.u_entry_ram.g_macros.g_row[r].g_column[c]
+                  .g_wide.u_macro.memory[a];
+            end
+          end
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -384,11 +421,14 @@ module tb_cghn_top;
     end while (!all);
   endtask
 
-  // Nothing on the memory port for a while
+  // Nothing on the memory port for a while. The quiet time counts from the
+  // call, because write data that has just left a cluster may still be on
+  // its way to the memory port.
   task automatic wait_quiet(int limit = 20000);
     longint start;
     start = cycle;
-    while (!(u_mem.quiet() && cycle - u_mem.last_activity > 64)) begin
+    while (!(u_mem.quiet() && cycle - u_mem.last_activity > 64 &&
+             cycle - start > 64)) begin
       @(posedge clk);
       if (cycle - start > limit) fail("memory port not quiet");
     end
@@ -436,11 +476,15 @@ module tb_cghn_top;
       $display("STATS cluster %0d lines_read %0d written_back %0d snoops %0d fences %0d", c,
                cl[c].lines_read, cl[c].lines_written_back, cl[c].snoops_seen, cl[c].fences);
     end
-    $display("COVER events %0d of %0d", covered, EV_NUM);
+    for (int p = 0; p < CP_NUM; p++) if (cover_prop_count[p] != 0) covered++;
+    $display("COVER points %0d of %0d", covered, EV_NUM + CP_NUM);
     for (int e = 0; e < EV_NUM; e++) begin
       cov_event_e event_kind;
       event_kind = cov_event_e'(e);
       $display("COVER %s %0d", event_kind.name(), cov_count[e]);
+    end
+    for (int p = 0; p < CP_NUM; p++) begin
+      $display("COVER %s %0d", cover_prop_name(cover_prop_e'(p)), cover_prop_count[p]);
     end
   endfunction
 
