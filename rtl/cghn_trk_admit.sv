@@ -152,6 +152,14 @@ module cghn_trk_admit
   logic    sel_new;
   logic    sel_walk;
   logic    sel_probe;
+  logic    walk_ok;
+  logic    probe_ok;
+  logic    background_first;
+
+  localparam int BACKGROUND_LIMIT = 8;
+  localparam int BACKGROUND_W = $clog2(BACKGROUND_LIMIT + 1);
+
+  logic [BACKGROUND_W-1:0] background_wait_q;
 
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin
@@ -178,15 +186,30 @@ module cghn_trk_admit
   assign sel_replay = !sel_update && !sel_clear && replay_valid && sf_trk_bank_ready[set_bank(
       line_set(replay_head.line)
   )];
-  assign sel_new = !sel_update && !sel_clear && !sel_replay && (cluster_eligible != '0);
-  assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && fen_trk_walk_valid
-      && sf_trk_bank_ready[set_bank(
-      fen_trk_walk.set
-  )];
-  assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk
-      && scr_trk_probe_valid && int_free_valid && sf_trk_bank_ready[set_bank(
+  // Background ops yield to new requests, but one that has waited
+  // BACKGROUND_LIMIT cycles goes first, because steady request traffic would
+  // otherwise hold the fence walk and the scrubber off for good.
+  assign walk_ok = fen_trk_walk_valid && sf_trk_bank_ready[set_bank(fen_trk_walk.set)];
+  assign probe_ok = scr_trk_probe_valid && int_free_valid && sf_trk_bank_ready[set_bank(
       scr_trk_probe_set
   )];
+  assign background_first = (background_wait_q == BACKGROUND_W'(BACKGROUND_LIMIT))
+      && (walk_ok || probe_ok);
+
+  assign sel_new = !sel_update && !sel_clear && !sel_replay && !background_first
+      && (cluster_eligible != '0);
+  assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && walk_ok;
+  assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk && probe_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      background_wait_q <= '0;
+    end else if (sel_walk || sel_probe) begin
+      background_wait_q <= '0;
+    end else if ((walk_ok || probe_ok) && !background_first) begin
+      background_wait_q <= background_wait_q + 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Hazard CAM
