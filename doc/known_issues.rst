@@ -35,10 +35,25 @@ accepted in writing.
      - The snoop engine takes a request only when every target's queue has
        room, so a cluster without SNP credits holds up snoops to the others
        until it is fenced (at most the timeout).
-   * - Scrub probes under heavy traffic
-     - With six clusters busy on two sets, probes found every way pinned and
-       sent no query for about 8,000 cycles. The ``scrub_crossing`` test runs
-       lighter traffic to reach the crossing.
+   * - Stale presence bits above target
+     - ``stale_bits`` (``make measure``) measures 39.22% stale presence bits
+       against the target of under 10%, with six clusters each requesting on
+       30% of cycles and dropping 30% of clean lines, and one probe per 16
+       cycles. The first measurement gave 46.82%, because new requests
+       starved the probes. Background ops now go ahead after waiting eight
+       cycles, and the second figure is the one above. One probe per 16
+       cycles visits each set once every 32,768 cycles, which is long against
+       the lifetime of a line at this load. The test stays in the suite as a
+       known failure.
+   * - Victim hang at the smallest build
+     - ``sf_victim`` at the min build (two clusters, four ways, a 16-entry
+       tracker) stops answering after about 8,000 cycles of traffic on one
+       set, with nothing owed by the clusters. The cause is not found. The
+       run stays in the suite as a known failure.
+   * - Scrub queries at the largest build
+     - ``scrub_crossing`` saw no scrub query at the max build, so that run is
+       not listed. It was seen before background ops could go ahead of new
+       requests, and has not been run at the max build since.
    * - Timing at 333 MHz
      - Synthesis of the full design (``make synth``) gave a worst setup slack
        of -111.9 ps before the decide-stage read was registered ahead of the
