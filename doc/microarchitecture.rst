@@ -110,7 +110,9 @@ writes the whole set, taking a read slot and a later write slot of its bank.
 
 The tracker's op arbiter issues at most one op a cycle, in the priority order
 update, replay, new request, fence walk, scrub probe, and skips a candidate
-whose bank has no free slot. The init walk runs inside the snoop filter before
+whose bank has no free slot. A fence walk or scrub probe that has waited eight
+cycles goes ahead of new requests, so that steady request traffic cannot hold
+background work off. The init walk runs inside the snoop filter before
 any other op. Because the read of an op may come before the write of an
 older op to the same set, the decide stage takes the newest set value from
 the ops ahead of it in the pipe. Back-to-back ops on one set therefore need
