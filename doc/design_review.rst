@@ -128,7 +128,7 @@ case, the decision taken, and its coverage.
      - data corruption
      - A retiring entry hands its pinned way to its successor on the line. A
        replay that meets a claim in the pipe retries behind the claimer.
-     - tb_cghn_tracker (way hand-over), case_replay_victim
+     - case_replay_victim
    * - R2
      - Fencing a reader of an OW line writes INV, and the owner's O copy is
        no longer tracked.
