@@ -55,13 +55,14 @@ accepted in writing.
        not listed. It was seen before background ops could go ahead of new
        requests, and has not been run at the max build since.
    * - Timing at 333 MHz
-     - Synthesis of the full design (``make synth``) gave a worst setup slack
-       of -111.9 ps before the decide-stage read was registered ahead of the
-       memory read queue, and -85.4 ps on the response queue's FIFO count.
-       The figure after that change is in the README.
+     - ``make synth`` gives a worst setup slack of -373 ps at the slow
+       corner, on paths from one tracker entry to another (retirement, the
+       line read of the retiring entry and the wake-up of waiting entries).
+       An earlier run failed by -111.9 ps on the decide-stage read into the
+       memory read queue, which is now registered ahead of the queue.
    * - Cell count
-     - ``make synth`` counts about 276,000 cells at the default build against
-       the plan's 40,000 to 80,000. The tracker entries, the per-cluster data
+     - ``make synth`` counts 208,941 cells at the default build against the
+       plan's 40,000 to 80,000. The tracker entries, the per-cluster data
        FIFOs and the tracker's line array take most of them.
    * - Hold at the fast corner
      - ``make pnr`` (tracker of 16 entries) routed every net with no router
