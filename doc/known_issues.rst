@@ -74,9 +74,12 @@ accepted in writing.
      - The equivalence check gave no answer within 1,500 s on the routed
        netlist, with 2,210 registers left unpaired. A unit-by-unit check is
        not built.
-   * - Line and branch coverage
-     - The last coverage run (``make coverage``) was below 90% and predates
-       most top-level tests. See the README for the current figure.
+   * - Cover points
+     - Line coverage is 98.7% and branch coverage 98.0% against 90%, but 3 of
+       the 49 cover points of the test plan are never hit (the event counted
+       as seen[36] in ``cg_events``, ``cover_dat_all_clusters`` and
+       ``cover_irq``), so the coverage check fails (``make coverage``). CI
+       reports it and carries it as a known failure.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 8, requests only) are bounded, not full.
@@ -86,4 +89,5 @@ accepted in writing.
        filter's own testbench covers the bypass patterns instead.
    * - CI time
      - The Verilator builds of the full design take several minutes each,
-       so ``make ci`` runs well past the ten-minute aim.
+       so ``make ci`` took about 20 minutes on eight cores, against the
+       ten-minute aim.
