@@ -78,7 +78,7 @@ accepted in writing.
      - Line coverage is 98.7% and branch coverage 98.0% against 90%, but 3 of
        the 49 cover points of the test plan are never hit (the event counted
        as seen[36] in ``cg_events``, ``cover_dat_all_clusters`` and
-       ``cover_irq``), so the coverage check fails (``make coverage``). CI
+       ``cover_irq``), so the coverage check fails (``make coverage-report``, which ``make ci`` runs). CI
        reports it and carries it as a known failure.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof

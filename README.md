@@ -75,7 +75,7 @@ simulator, synthesis, the router and the equivalence checker are in `tools/`
 | `make test` | unit and top-level tests in both simulators |
 | `make formal` | small-size proofs of the properties in `formal/` |
 | `make mutants` | the mutant table `dv/mutants.tsv`, one run a row |
-| `make coverage` | line, branch and cover-point coverage |
+| `make coverage-report` (run by `make ci`) | line, branch and cover-point coverage |
 | `make measure` | the measured targets below |
 | `make synth` | synthesis and timing of the full-size design |
 | `make pnr` | place and route, outside CI |
@@ -99,9 +99,9 @@ target that measured it, and `doc/known_issues.rst` lists every miss.
 | Worst setup slack at 333 MHz, slow corner | 0 ps or more | -373 ps (missed) | `make synth` |
 | Cells at the default build | | 208,941 | `make synth` |
 | Mutants killed | 30 of 30 | 30 of 30 | `make mutants` |
-| Line coverage | 90% | 98.7% | `make coverage` |
-| Branch coverage | 90% | 98.0% | `make coverage` |
-| Cover points hit | 49 of 49 | 46 of 49 (missed) | `make coverage` |
+| Line coverage | 90% | 98.7% | `make coverage-report` (run by `make ci`) |
+| Branch coverage | 90% | 98.0% | `make coverage-report` (run by `make ci`) |
+| Cover points hit | 49 of 49 | 46 of 49 (missed) | `make coverage-report` (run by `make ci`) |
 
 The miss latency is 5 cycles at the min, mid and max builds too, and a silent
 cluster is fenced within 1,082 cycles at every build (`make test`).
