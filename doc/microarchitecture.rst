@@ -80,24 +80,24 @@ others.
 
 The main messages are listed below.
 
-=============================  ===========  ==============================================================
-Message                        Handshake    Meaning
-=============================  ===========  ==============================================================
-``ing_trk_req``                valid/ready  head of a cluster's request FIFO, popped at admission
-``trk_sf_op``                  bank ready   one snoop filter op a cycle, only into a bank that is ready
-``sf_trk_dec``                 event        decide result of an op, in its decide cycle
-``sf_trk_backinv``             event        back-invalidation spawned into the offered internal entry
-``sf_scr_scrub``               event        scrub transaction spawned into the offered internal entry
-``sf_mem_rd``                  event        memory read from the decide stage, loads the AR register
-``trk_snp_req``, ``scr_snp_req``  valid/ready  one snoop multicast to a target vector
-``snp_trk_result``             event        merged answers of one snoop request
-``trk_mem_rd``, ``trk_mem_wr``  valid/ready  later read, write of an entry's buffer line
-``trk_mem_flush``              valid/ready  completes once no earlier write to the line is outstanding
-``trk_rsp_req``                valid/ready  response for one entry, per-cluster ready
-``rsp_trk_sent``               event mask   entries whose response has completely left
-``ing_trk_ack``, ``ing_trk_wdat``  event    CompAck and write-data arrival by tracker index
-``fen_trk_walk``               valid/ready  one set of a fence or leave walk
-=============================  ===========  ==============================================================
+=================================  ===========  ===========================================================
+Message                            Handshake    Meaning
+=================================  ===========  ===========================================================
+``ing_trk_req``                    valid/ready  head of a cluster's request FIFO, popped at admission
+``trk_sf_op``                      bank ready   one snoop filter op a cycle, only into a bank that is ready
+``sf_trk_dec``                     event        decide result of an op, in its decide cycle
+``sf_trk_backinv``                 event        back-invalidation spawned into the offered internal entry
+``sf_scr_scrub``                   event        scrub transaction spawned into the offered internal entry
+``sf_mem_rd``                      event        memory read from the decide stage, loads the AR register
+``trk_snp_req``, ``scr_snp_req``   valid/ready  one snoop multicast to a target vector
+``snp_trk_result``                 event        merged answers of one snoop request
+``trk_mem_rd``, ``trk_mem_wr``     valid/ready  later read, write of an entry's buffer line
+``trk_mem_flush``                  valid/ready  completes once no earlier write to the line is outstanding
+``trk_rsp_req``                    valid/ready  response for one entry, per-cluster ready
+``rsp_trk_sent``                   event mask   entries whose response has completely left
+``ing_trk_ack``, ``ing_trk_wdat``  event        CompAck and write-data arrival by tracker index
+``fen_trk_walk``                   valid/ready  one set of a fence or leave walk
+=================================  ===========  ===========================================================
 
 4 Snoop filter
 ==============

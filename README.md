@@ -75,7 +75,7 @@ simulator, synthesis, the router and the equivalence checker are in `tools/`
 | `make test` | unit and top-level tests in both simulators |
 | `make formal` | small-size proofs of the properties in `formal/` |
 | `make mutants` | the mutant table `dv/mutants.tsv`, one run a row |
-| `make coverage-report` (run by `make ci`) | line, branch and cover-point coverage |
+| `make coverage` | line, branch and cover-point coverage |
 | `make measure` | the measured targets below |
 | `make synth` | synthesis and timing of the full-size design |
 | `make pnr` | place and route, outside CI |
