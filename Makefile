@@ -104,7 +104,7 @@ ci:
 	  || status=1; \
 	$(MAKE) test 2>&1 | tee build/ci_test.log || status=1; \
 	if ! $(MAKE) coverage-report; then \
-	  if sed 's/#.*//' $(KNOWN_FAIL) | awk '{ print $$1 }' | grep -qx coverage; then \
+	  if $(KNOWN_NAMES) | grep -qx coverage; then \
 	    echo "coverage: below target, listed in $(KNOWN_FAIL) as a known issue"; \
 	  else \
 	    status=1; \
@@ -224,6 +224,9 @@ TOP_TB       := tb_cghn_top
 TOP_TB_LIST  := dv/tb/tb_cghn_top.f
 TOP_TESTS    := dv/tests/top.list
 KNOWN_FAIL   := dv/tests/known_fail.list
+
+# Names of the known failures, one a line
+KNOWN_NAMES   = sed 's/\#.*//' $(KNOWN_FAIL) 2>/dev/null | awk 'NF { print $$1 }'
 
 # One run a line of the test list, named test.build.seed
 TOP_RUNS := $(shell awk ' \
@@ -389,8 +392,7 @@ $(FS_DIR)/top/%.result: $(FS_DIR)/top/$$(call run_build,$$*).model FORCE
 # and a result that is missing counts as failed.
 # $(call test_summary,result files,extra failure lines)
 define test_summary
-	@known=$$(sed 's/#.*//' $(KNOWN_FAIL) 2>/dev/null | awk 'NF { print $$1 }' \
-	  || true); \
+	@known=$$($(KNOWN_NAMES) || true); \
 	for result in $1; do \
 	  if [ -s $$result ]; then cat $$result; \
 	  else printf 'FAIL\t-\t-\t%s\t-\tcould not run\n' $$result; fi; \
