@@ -1,5 +1,6 @@
 rtl/cghn_pkg.sv
 rtl/prim/cghn_fifo.sv
+rtl/prim/cghn_first_one.sv
 rtl/prim/cghn_rr_arb.sv
 rtl/prim/cghn_credit.sv
 rtl/prim/cghn_ram_1p.sv
