@@ -27,6 +27,7 @@ rtl/cghn_sf_norm.sv
 rtl/cghn_sf_victim.sv
 rtl/cghn_sf_table.sv
 rtl/cghn_sf_update.sv
+rtl/cghn_sf_lost.sv
 rtl/cghn_sf_decide.sv
 rtl/cghn_sf.sv
 rtl/cghn_snp_entry.sv

@@ -14,6 +14,9 @@
 `ifndef CGHN_TRK_DEPTH
 `define CGHN_TRK_DEPTH 64
 `endif
+`ifndef CGHN_LOST_ENTRIES
+`define CGHN_LOST_ENTRIES 16
+`endif
 
 package cghn_pkg;
 
@@ -25,6 +28,7 @@ package cghn_pkg;
   localparam int SF_SETS = `CGHN_SF_SETS;
   localparam int SF_WAYS = `CGHN_SF_WAYS;
   localparam int TRK_DEPTH = `CGHN_TRK_DEPTH;
+  localparam int LOST_ENTRIES = `CGHN_LOST_ENTRIES;
 
   // ==========================================================================
   // Address map
@@ -83,6 +87,13 @@ package cghn_pkg;
   localparam int TIMEOUT_W = 16;
 
   localparam int SYND_FIFO_DEPTH = 16;
+
+  // Lost-line table: entry index, count, the entries a scrub probe leaves
+  // free for lookups, and the register field of the selected index
+  localparam int LOST_W = $clog2(LOST_ENTRIES);
+  localparam int LOST_COUNT_W = $clog2(LOST_ENTRIES + 1);
+  localparam int LOST_RESERVE = LOST_ENTRIES / 4;
+  localparam int LOST_SELECT_W = 5;
 
   // ==========================================================================
   // Basic types
@@ -366,6 +377,26 @@ package cghn_pkg;
     tag_t [SF_WAYS-1:0]    tags;
     cl_vec_t [SF_WAYS-1:0] holders;
   } sf_scrub_t;
+
+  typedef logic [LOST_SELECT_W-1:0] lost_select_t;
+
+  // Line moved into the lost-line table, with the owner it was lost with
+  typedef struct packed {
+    line_t line;
+    cl_t   owner;
+  } lost_line_t;
+
+  // Lost-line table entry as software sees it
+  typedef struct packed {
+    logic       valid;
+    lost_line_t lost;
+  } lost_entry_t;
+
+  typedef struct packed {
+    logic [LOST_COUNT_W-1:0] count;
+    logic                    full;
+    logic                    filter;
+  } lost_status_t;
 
   // ==========================================================================
   // Tracker and unit messages

@@ -29,3 +29,5 @@ rtl/assert/cghn_tracker_formal_sva.sv
 rtl/assert/cghn_formal_bind.sv
 rtl/assert/cghn_sf_chk.sv
 rtl/assert/cghn_sf_bind.sv
+rtl/assert/cghn_sf_lost_chk.sv
+rtl/assert/cghn_sf_lost_bind.sv
