@@ -28,8 +28,9 @@ reset, ``rst_n``. Everything in this document is synchronous to ``clk``.
 ============
 
 The build parameters below are set by the defines ``CGHN_N_CLUSTERS``,
-``CGHN_SF_SETS``, ``CGHN_SF_WAYS`` and ``CGHN_TRK_DEPTH``. Every width of the
-interface follows from them.
+``CGHN_SF_SETS``, ``CGHN_SF_WAYS``, ``CGHN_TRK_DEPTH`` and
+``CGHN_LOST_ENTRIES``. Every width of the interface follows from them. Every
+shipped build uses the default of ``LOST_ENTRIES``.
 
 =================  =======  ===========  ==========================================
 Parameter          Default  Range        Meaning
@@ -38,6 +39,7 @@ Parameter          Default  Range        Meaning
 ``SF_SETS``        2048     256 to 4096  snoop filter sets, a power of two
 ``SF_WAYS``        8        4 to 16      snoop filter ways, a power of two
 ``TRK_DEPTH``      64       16 to 128    tracker entries, a power of two
+``LOST_ENTRIES``   16       4 to 32      lost-line table entries
 =================  =======  ===========  ==========================================
 
 The derived values that a user sees are listed next.
@@ -371,6 +373,21 @@ OW          owner holds the line dirty in O, the other holders have it in S
 poisoned    UQ or OW whose owner bit is clear, written only by fencing
 ==========  ===============================================================
 
+A poisoned line is a line whose only up-to-date copy was lost when its owner
+was fenced. It is held in one of two places, never both. A poisoned entry of
+the snoop filter is a UQ or OW entry whose owner bit is clear. A lost line is
+held in the lost-line table of LOST_ENTRIES entries, outside the snoop
+filter, and has no snoop filter entry. A request meets a lost line exactly as
+it meets a poisoned entry (rule 4 of section 8.3).
+
+A poisoned entry moves into the lost-line table, and its way is given back,
+when a request that must allocate finds no other way in its set (rule 11 of
+section 8.3), or when a scrub probe meets it while more than LOST_ENTRIES/4
+entries of the table are free. An entry that a live transaction uses does not
+move. Holders that remain on a moved entry (the sharers of an OW line) get
+SnpCleanInvalid, as the holders of an SC victim do. The clusters see a move
+only as that SnpCleanInvalid.
+
 8.2 Outcome table
 -----------------
 
@@ -416,12 +433,16 @@ The following rules complete the table.
 #. A ReadShared, ReadUnique or Evict from the owner of an OW line is illegal.
    It gets error 7 and changes nothing.
 #. A ReadShared, ReadUnique, Upgrade, CleanShared or CleanInvalid of a
-   poisoned line gets error 8. An Evict of a poisoned line gets Comp.
-   MakeInvalid clears the poison and leaves INV.
+   poisoned line gets error 8 and a poison syndrome entry. An Evict of a
+   poisoned line gets Comp, and a WriteBackFull is served as for INV.
+   MakeInvalid clears the poison, snoops the holders of a poisoned entry with
+   SnpInvalid and leaves INV. A MakeInvalid of a lost line removes it from
+   the lost-line table, snoops nobody and gets Comp.
 #. Outside fencing, a change that removes the owner bit of a UQ entry, or the
    last presence bit of an entry, writes INV. A poisoned entry is exempt.
    Clearing its last presence bit leaves it poisoned, so the poison survives
-   a scrub clear or an Evict by the last sharer.
+   a scrub clear or an Evict by the last sharer. A move into the lost-line
+   table is the only other way a poisoned entry leaves the snoop filter.
 #. CleanShared, CleanInvalid and MakeInvalid snoop the requester as well when
    it is a holder, so a requester that owns the line dirty has its data
    written to memory like any other owner.
@@ -435,10 +456,12 @@ The following rules complete the table.
    was snooped as owner of a UQ line and answers I for a ReadShared leaves
    UQ(R) after the memory read.
 #. An RRESP error gives R error 9, and R's presence bit is removed.
-#. A request that must allocate an entry in a set whose every way is either
-   poisoned or in use by a poisoned line's transaction gets error 10 and a
-   syndrome naming the set. If a way that is not poisoned is in use by a live
-   transaction, the request waits for it instead.
+#. A request that must allocate an entry in a set where no way may be a
+   victim moves a poisoned way that no live transaction uses into the
+   lost-line table and takes that way. If no such way exists, or the table
+   is full, the request waits while any way of the set is in use by a live
+   transaction, and otherwise gets error 10 and a syndrome naming the set.
+   Error 10 therefore means that the lost-line table is full.
 #. An SC line whose only holders are the requester (a stale bit) or fenced
    clusters is served as INV for a read, so the requester gets UC.
 #. Outside fencing, an OW line that loses its owner becomes SC of the
@@ -446,15 +469,27 @@ The following rules complete the table.
 #. Write data marked invalid from the recorded owner of a UQ line is dropped,
    and the entry stays INV as the lookup wrote it, because the home cannot
    tell whether the owner held the line clean.
+#. Software clears a lost line by writing its line number to ``LOST_CLEAR``,
+   and from then on the line is served as INV. The write clears the line
+   only if its table entry has been shown to software by a ``LOST_SELECT``
+   write since the line entered the table. A line that was lost again after
+   software read it is therefore kept, and software finds it on its next
+   scan. A request accepted on REQ after the access phase of the write sees
+   the line as cleared. A request accepted before it may still meet the line
+   as poisoned. Clearing a line that the table does not hold changes
+   nothing.
 
 8.4 Allocation and back-invalidation
 ------------------------------------
 
 A request that misses allocates a way. The victim is an invalid way, then a
 not recently used way in SC, then UQ, then OW, then any way in round-robin
-order. A way that a live transaction uses is never a victim, nor is a
-poisoned way. An SC victim is replaced at once and its holders get
-SnpCleanInvalid. A UQ or OW victim stays in its way until its holders have
+order. A way that a live transaction uses is never a victim, and a poisoned
+way is one only when no other way may be (rule 11 of section 8.3). An SC
+victim is replaced at once and its holders get SnpCleanInvalid. A poisoned
+victim is the lowest poisoned way that no live transaction uses. It is
+replaced at once, its line moves into the lost-line table, and its holders,
+if any, get SnpCleanInvalid. A UQ or OW victim stays in its way until its holders have
 answered SnpCleanInvalid and any dirty data is on its way to memory. The
 request waits meanwhile. If the owner of such a victim is fenced before it
 answers, the victim stays in its way as poisoned, and the request takes
@@ -496,7 +531,8 @@ Code  Name            Cause
 7     illegal         request illegal against the snoop filter
 8     poison          line lost when its owner was fenced
 9     memory          memory read error or write error
-10    set full        every unpinned way of the set is poisoned
+10    set full        no way of the set may be a victim and the lost-line table
+                      is full
 ====  ==============  ==========================================================
 
 9.3 Timeouts
@@ -537,7 +573,25 @@ Fencing cluster F does the following:
   poisoned.
 
 Later requests for a poisoned line get error 8, except MakeInvalid, which
-clears the poison.
+clears the poison (rule 4 of section 8.3).
+
+Software finds every poisoned line through the lost-line table. Scrub
+probes move poisoned entries into the table while more than LOST_ENTRIES/4
+of its entries are free. The ``FILTER`` flag of ``LOST_STATUS`` is set by
+every fence, by every poisoning of an entry and by a scrub probe that leaves
+a poisoned entry in its set. It clears when a scrub pass ends (the completed
+probe of the last set) after a whole pass in which none of these happened,
+so it stays set while the scrubber is disabled. After a fence, software
+enables the scrubber and repeats the steps below until ``LOST_STATUS`` shows
+a count of zero and ``FILTER`` clear.
+
+#. For each index from 0 to LOST_ENTRIES-1, write the index to
+   ``LOST_SELECT`` and read ``LOST_INFO``. If the entry is valid, read
+   ``LOST_LINE``, handle the loss and write the line to ``LOST_CLEAR``.
+#. Read ``LOST_STATUS`` again.
+
+A block reset clears the lost-line table and its flags together with the
+snoop filter.
 
 Software unfences F by writing F's number to the unfence register. The home
 accepts it only once the fence walk is done, F has no live transaction, and
@@ -625,6 +679,26 @@ one line or one resource, or states that the order is free.
        is admitted within a bounded number of retirements.
    * - Requests of a fenced cluster in flight
      - Discarded with no response.
+   * - A request for a line that is being moved into the lost-line table
+     - A request admitted after the move meets the lost line. One already in
+       the snoop filter pipeline is retried, and if the move
+       back-invalidates holders it waits for that to end. Either way it gets
+       the poisoned outcome.
+   * - Two requests that need a poisoned way of one set
+     - Served in the order of their lookups. Each takes the lowest poisoned
+       way that no live transaction uses at its lookup, so two moves never
+       take one way or one table entry.
+   * - Moves into a lost-line table with one free entry
+     - The first lookup or scrub probe in snoop filter order takes it. A
+       probe takes none unless more than LOST_ENTRIES/4 entries are free.
+   * - A fence while a poisoned way is moved
+     - A fence before the move's lookup can make more ways poisoned and
+       movable, and one after it finds the line already in the table. Either
+       order is correct.
+   * - MakeInvalid and a ``LOST_CLEAR`` of one lost line
+     - Whichever comes first removes the line, and the other changes nothing.
+   * - ``LOST_CLEAR`` and a request for the same line
+     - Rule 15 of section 8.3.
 
 12 AXI4 master
 ==============

@@ -35,6 +35,11 @@ Offset  Name                Access  Reset         Description
 0x048   ``CNT_BACKINV``     WC      0x00000000    back-invalidations spawned
 0x04C   ``CNT_PROBES``      WC      0x00000000    scrub probes issued
 0x050   ``CNT_CLEARS``      WC      0x00000000    presence bits cleared by the scrubber
+0x060   ``LOST_STATUS``     RO      build         lost-line table count and flags
+0x064   ``LOST_SELECT``     RW      0x00000000    table entry shown in ``LOST_INFO`` and ``LOST_LINE``
+0x068   ``LOST_INFO``       RO      0x00000000    selected entry, valid flag and owner
+0x06C   ``LOST_LINE``       RO      0x00000000    selected entry, line number
+0x070   ``LOST_CLEAR``      WO      none          removes a line from the lost-line table
 ======  ==================  ======  ============  =============================================
 
 The fields of each register are listed below. Bits that the table does not
@@ -68,6 +73,15 @@ Register            Bits     Field               Meaning
 ``SYND0``           19:8     ``IDENT``           identifier
 ``SYND1``           31:0     ``LINE``            line number, or the flit header for SRSP and WDAT entries
 ``CNT_*``           31:0     ``COUNT``           event count, held at its maximum
+``LOST_STATUS``     5:0      ``COUNT``           valid entries of the lost-line table
+``LOST_STATUS``     8        ``FULL``            every entry of the table is valid
+``LOST_STATUS``     9        ``FILTER``          the snoop filter may still hold a poisoned entry
+``LOST_STATUS``     21:16    ``ENTRIES``         ``LOST_ENTRIES``
+``LOST_SELECT``     4:0      ``INDEX``           entry to show
+``LOST_INFO``       0        ``VALID``           the shown entry holds a lost line
+``LOST_INFO``       7:4      ``CLUSTER``         cluster that owned the line when it was lost
+``LOST_LINE``       31:0     ``LINE``            line number of the shown entry, as in ``SYND1``
+``LOST_CLEAR``      31:0     ``LINE``            line number to remove, if shown since it was lost
 ==================  =======  ==================  ==============================================
 
 The coherency state field takes the values below. Fields of clusters that the
@@ -98,3 +112,11 @@ earlier entries of the same cluster and channel were lost, and bit 10 marks a
 refused request whose error response was dropped because the cluster's error
 queue was full. The identifier holds the transaction ID in bits 5:0 for a
 refused request, and the tracker index for a bad SRSP or WDAT flit.
+
+A write to ``LOST_SELECT`` copies the entry it names into ``LOST_INFO`` and
+``LOST_LINE`` in the cycle after its access phase, before a later access can
+read them, and they hold that copy until the next write of ``LOST_SELECT``.
+Both read as zero for an invalid entry or an index of LOST_ENTRIES or more.
+The reset value of ``LOST_STATUS`` holds LOST_ENTRIES in bits 21:16 and zero
+elsewhere. Section 9.4 gives the sequence that finds and clears every
+poisoned line, and rule 15 of section 8.3 the effect of ``LOST_CLEAR``.

@@ -125,6 +125,94 @@ the pipe. Back-invalidation and scrub entries are created in the decide
 stage, so every op there also compares its line with lines claimed by older
 ops in the pipe and is retried behind the claimer on a match.
 
+4.1 Lost-line table
+-------------------
+
+The lost-line table lists lines whose data was lost when their owner was
+fenced and whose snoop filter way has been given back. It holds
+LOST_ENTRIES entries in flops, each a valid bit, a line number and the
+cluster that owned the line, and sits inside the snoop filter
+(``cghn_sf_lost.sv``).
+
+Every op compares its line with every entry in the read stage, and the
+match is registered into the decide stage beside the tag compare. An entry
+cleared in between no longer counts. A hit makes the protocol table treat the
+line as poisoned, whatever the set holds. The decide stage writes at most one
+entry a cycle, into the lowest free entry, and sees the full and probe-room
+flags as flops computed from the table's next state, so two moves in
+consecutive cycles never take one entry or overfill the table.
+
+A poisoned way moves into the table in two cases:
+
+#. A lookup that must allocate finds no victim, the table is not full, and
+   a poisoned way is not pinned. The lowest such way becomes the victim. Its
+   line goes into the table, and the lookup installs its own entry in the way
+   in the same cycle.
+#. A scrub probe finds a poisoned way that is not pinned, and the table has
+   more than LOST_ENTRIES/4 free entries. The lowest such way is written INV
+   and its line goes into the table. The reserve keeps room for the first
+   case.
+
+Pinned ways are those the tracker sends with the op and those held by older
+ops in the pipe, as for victims. A poisoned OW way can still hold sharers. Its
+move then spawns a back-invalidation of those holders into the offered
+internal entry, with the state given as SC, so the tracker handles it as an
+SC victim. A move that needs a back-invalidation and cannot have one does not
+happen: the lookup parks as for an SC victim, and the probe leaves the way.
+A probe that spawns a back-invalidation spawns no scrub and is reported as
+deferred, so the scrubber probes the set again.
+
+A move claims the moved line like a back-invalidation victim. A lookup of
+that line one op behind compared its line before the entry was written, so
+the claim retries it, and it finds the entry on its next lookup.
+
+A MakeInvalid that hits the table clears the entry at the end of its decide
+cycle. A ``LOST_CLEAR`` write is registered by the register block, compared
+with every entry in the next cycle and clears the match at the end of that
+cycle. Each entry has a shown bit, set when a ``LOST_SELECT`` write copies
+the entry for software and cleared when the entry is filled. The register
+clear matches only entries with the bit set, so a line that was lost a second
+time after software read it is not cleared by the write meant for the first
+loss. A move takes a free entry and a clear only a valid one, so they never
+meet in one entry.
+
+The table also keeps the ``FILTER`` flag of ``LOST_STATUS`` and a pass flag.
+Both are set by a fence, by an update op that poisons its way, and by a probe
+that leaves a poisoned way in its set. The completed probe of set SF_SETS-1
+ends a pass: the ``FILTER`` flag takes the pass flag, or the poison that this
+probe leaves, and the pass flag is cleared.
+
+The signals between the table and the rest of the snoop filter are listed
+below.
+
+==============================  ====  =======  ============================================
+Signal                          Dir   Stage    Meaning
+==============================  ====  =======  ============================================
+``sf_lost_read_valid_r``        in    read     an op is in the read stage
+``sf_lost_read_line_r``         in    read     its line
+``lost_sf_hit_d``               out   decide   the op's line is in the table
+``lost_sf_full_d``              out   decide   every entry is valid
+``lost_sf_probe_room_d``        out   decide   more than LOST_ENTRIES/4 entries are free
+``sf_lost_insert_d``            in    decide   write the moved line into a free entry
+``sf_lost_insert_entry_d``      in    decide   moved line and its owner
+``sf_lost_clear_d``             in    decide   a MakeInvalid removes the entry it hit
+``sf_lost_poison_d``            in    decide   poison was made or left in the snoop filter
+``sf_lost_pass_end_d``          in    decide   completed probe of the last set
+``reg_sf_lost_select``          in    any      entry shown to software
+``reg_sf_lost_copy``            in    any      the register block copies the selected entry
+``reg_sf_lost_clear_valid``     in    any      registered ``LOST_CLEAR`` write
+``reg_sf_lost_clear_line``      in    any      its line
+``sf_reg_lost_status``          out   any      count, full and filter flags
+``sf_reg_lost_entry``           out   any      selected entry
+==============================  ====  =======  ============================================
+
+The read-stage compare is LOST_ENTRIES equality compares of 32 bits on
+flopped inputs. The decide stage gets only flopped hit, full and room bits,
+so the table adds one OR in front of the protocol table's poisoned input.
+The move adds a lowest-one pick over the poisoned and unpinned ways, in
+parallel with the victim tiers, and one way mux behind them. At the default
+build the table is 16 entries of 36 bits and 32 equality compares.
+
 5 Tracker ordering and forward progress
 =======================================
 

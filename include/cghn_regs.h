@@ -31,6 +31,12 @@
 #define CGHN_CNT_PROBES_OFFSET     0x04Cu
 #define CGHN_CNT_CLEARS_OFFSET     0x050u
 
+#define CGHN_LOST_STATUS_OFFSET    0x060u
+#define CGHN_LOST_SELECT_OFFSET    0x064u
+#define CGHN_LOST_INFO_OFFSET      0x068u
+#define CGHN_LOST_LINE_OFFSET      0x06Cu
+#define CGHN_LOST_CLEAR_OFFSET     0x070u
+
 /* ============================================================================
  * Reset values
  * ============================================================================
@@ -127,5 +133,19 @@
 #define CGHN_ERR_POISON            8u
 #define CGHN_ERR_MEMORY            9u
 #define CGHN_ERR_SET_FULL          10u
+
+/* LOST_STATUS */
+#define CGHN_LOST_STATUS_COUNT_SHIFT   0u
+#define CGHN_LOST_STATUS_COUNT_MASK    0x0000003Fu
+#define CGHN_LOST_STATUS_FULL          0x00000100u
+#define CGHN_LOST_STATUS_FILTER        0x00000200u
+#define CGHN_LOST_STATUS_ENTRIES_SHIFT 16u
+#define CGHN_LOST_STATUS_ENTRIES_MASK  0x003F0000u
+
+/* LOST_SELECT and LOST_INFO */
+#define CGHN_LOST_SELECT_INDEX_MASK    0x0000001Fu
+#define CGHN_LOST_INFO_VALID           0x00000001u
+#define CGHN_LOST_INFO_CLUSTER_SHIFT   4u
+#define CGHN_LOST_INFO_CLUSTER_MASK    0x000000F0u
 
 #endif /* CGHN_REGS_H */
