@@ -19,6 +19,7 @@ module cghn_sf_lost
     input  logic         sf_lost_pass_end_d,
     input  cl_vec_t      fen_all_fenced,
     input  lost_select_t reg_sf_lost_select,
+    input  logic         reg_sf_lost_copy,
     input  logic         reg_sf_lost_clear_valid,
     input  line_t        reg_sf_lost_clear_line,
     output lost_status_t sf_reg_lost_status,
@@ -39,6 +40,8 @@ module cghn_sf_lost
   lost_vec_t                     insert_onehot;
   lost_vec_t                     clear_vector;
   lost_vec_t                     valid_next;
+  lost_vec_t                     seen_q;
+  lost_vec_t                     copy_onehot;
   logic       [LOST_COUNT_W-1:0] count_next;
   logic       [LOST_COUNT_W-1:0] count_q;
   logic                          full_q;
@@ -53,8 +56,10 @@ module cghn_sf_lost
   // ==========================================================================
 
   for (genvar i = 0; i < LOST_ENTRIES; i++) begin : g_match
-    assign read_match_r[i]   = valid_q[i] && entry_q[i].line == sf_lost_read_line_r;
-    assign register_match[i] = valid_q[i] && entry_q[i].line == reg_sf_lost_clear_line;
+    assign read_match_r[i] = valid_q[i] && entry_q[i].line == sf_lost_read_line_r;
+    assign register_match[i] = valid_q[i] && seen_q[i] && entry_q[i].line == reg_sf_lost_clear_line;
+    assign copy_onehot[i] = reg_sf_lost_copy && valid_q[i] &&
+        reg_sf_lost_select == LOST_SELECT_W'(i);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,6 +110,17 @@ module cghn_sf_lost
       if (insert_onehot[i]) begin
         entry_q[i] <= sf_lost_insert_entry_d;
       end
+    end
+  end
+
+  // A register clear needs the entry to have been shown to software since it
+  // was filled, so a line lost again after software read it is not cleared
+  // with the older record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else begin
+      seen_q <= (seen_q | copy_onehot) & ~insert_onehot & ~clear_vector;
     end
   end
 

@@ -23,20 +23,22 @@ module tb_cghn_sf_lost;
   logic         sf_lost_pass_end_d;
   cl_vec_t      fen_all_fenced;
   lost_select_t reg_sf_lost_select;
+  logic         reg_sf_lost_copy;
   logic         reg_sf_lost_clear_valid;
   line_t        reg_sf_lost_clear_line;
   lost_status_t sf_reg_lost_status;
   lost_entry_t  sf_reg_lost_entry;
 
   // Reference model
-  logic         model_valid      [LOST_ENTRIES];
-  lost_line_t   model_entry      [LOST_ENTRIES];
-  logic         model_match      [LOST_ENTRIES];
+  logic         model_valid             [LOST_ENTRIES];
+  logic         model_seen              [LOST_ENTRIES];
+  lost_line_t   model_entry             [LOST_ENTRIES];
+  logic         model_match             [LOST_ENTRIES];
   logic         model_filter;
   logic         model_pass;
   cl_vec_t      model_fenced;
 
-  line_t        pool             [POOL];
+  line_t        pool                    [        POOL];
   int           errors;
   int           checks;
   int           inserts;
@@ -65,6 +67,7 @@ module tb_cghn_sf_lost;
       .sf_lost_pass_end_d     (sf_lost_pass_end_d),
       .fen_all_fenced         (fen_all_fenced),
       .reg_sf_lost_select     (reg_sf_lost_select),
+      .reg_sf_lost_copy       (reg_sf_lost_copy),
       .reg_sf_lost_clear_valid(reg_sf_lost_clear_valid),
       .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
       .sf_reg_lost_status     (sf_reg_lost_status),
@@ -109,6 +112,7 @@ module tb_cghn_sf_lost;
   task automatic model_reset();
     for (int i = 0; i < LOST_ENTRIES; i++) begin
       model_valid[i] = 1'b0;
+      model_seen[i]  = 1'b0;
       model_entry[i] = '0;
       model_match[i] = 1'b0;
     end
@@ -143,11 +147,11 @@ module tb_cghn_sf_lost;
     select = int'(reg_sf_lost_select);
     expect_valid = select < LOST_ENTRIES && model_valid[select];
     if (sf_reg_lost_entry.valid !== expect_valid) begin
-      fail($sformatf("entry %0d valid %b, expected %b", select, sf_reg_lost_entry.valid,
-                     expect_valid));
+      fail($sformatf(
+           "entry %0d valid %b, expected %b", select, sf_reg_lost_entry.valid, expect_valid));
     end else if (expect_valid && sf_reg_lost_entry.lost !== model_entry[select]) begin
-      fail($sformatf("entry %0d holds %h, expected %h", select, sf_reg_lost_entry.lost,
-                     model_entry[select]));
+      fail($sformatf(
+           "entry %0d holds %h, expected %h", select, sf_reg_lost_entry.lost, model_entry[select]));
     end else if (!expect_valid && sf_reg_lost_entry !== '0) begin
       fail($sformatf("invalid entry %0d reads %h", select, sf_reg_lost_entry));
     end
@@ -155,13 +159,16 @@ module tb_cghn_sf_lost;
 
   // The model takes the clock edge that ends the current cycle.
   task automatic model_edge();
-    logic    clear      [LOST_ENTRIES];
-    logic    next_match [LOST_ENTRIES];
-    logic    event_now;
-    int      free;
+    logic clear     [LOST_ENTRIES];
+    logic copy      [LOST_ENTRIES];
+    logic next_match[LOST_ENTRIES];
+    logic event_now;
+    int   free;
     for (int i = 0; i < LOST_ENTRIES; i++) begin
       clear[i] = (sf_lost_clear_d && model_match[i] && model_valid[i]) ||
-          (reg_sf_lost_clear_valid && model_valid[i] && model_entry[i].line == reg_sf_lost_clear_line);
+          (reg_sf_lost_clear_valid && model_valid[i] && model_seen[i] &&
+           model_entry[i].line == reg_sf_lost_clear_line);
+      copy[i] = reg_sf_lost_copy && model_valid[i] && int'(reg_sf_lost_select) == i;
       next_match[i] = model_valid[i] && model_entry[i].line == sf_lost_read_line_r;
     end
     free = -1;
@@ -169,10 +176,15 @@ module tb_cghn_sf_lost;
       if (!model_valid[i]) free = i;
     end
     for (int i = 0; i < LOST_ENTRIES; i++) begin
-      if (clear[i]) model_valid[i] = 1'b0;
+      if (copy[i]) model_seen[i] = 1'b1;
+      if (clear[i]) begin
+        model_valid[i] = 1'b0;
+        model_seen[i]  = 1'b0;
+      end
     end
     if (sf_lost_insert_d && free >= 0) begin
       model_valid[free] = 1'b1;
+      model_seen[free]  = 1'b0;
       model_entry[free] = sf_lost_insert_entry_d;
     end
     if (sf_lost_read_valid_r) begin
@@ -203,6 +215,16 @@ module tb_cghn_sf_lost;
     sf_lost_pass_end_d      = 1'b0;
     reg_sf_lost_clear_valid = 1'b0;
     reg_sf_lost_clear_line  = '0;
+    reg_sf_lost_copy        = 1'b0;
+  endtask
+
+  // Software reads every entry: a copy of each in turn
+  task automatic show_all();
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      reg_sf_lost_select = lost_select_t'(i);
+      reg_sf_lost_copy   = 1'b1;
+      step();
+    end
   endtask
 
   // One cycle: inputs were set before the call; check, then take the edge.
@@ -273,9 +295,16 @@ module tb_cghn_sf_lost;
     end
     read(pool[LOST_ENTRIES]);
     step();
-    if (lost_sf_hit_d) fail("line that is not held hit");
-
-    // A register clear frees its entry, and the next insert takes it.
+    if (lost_sf_hit_d)
+      fail(
+          "line that is not held hit");    // A register clear of an entry software has not been shown changes
+    // nothing. Once shown, the clear frees the entry and the next insert
+    // takes it.
+    reg_sf_lost_clear_valid = 1'b1;
+    reg_sf_lost_clear_line  = pool[3];
+    step();
+    if (!lost_sf_full_d) fail("clear of an entry never shown removed it");
+    show_all();
     reg_sf_lost_clear_valid = 1'b1;
     reg_sf_lost_clear_line  = pool[3];
     step();
@@ -299,7 +328,23 @@ module tb_cghn_sf_lost;
     step();
     read(pool[5]);
     step();
-    if (lost_sf_hit_d) fail("line still held after MakeInvalid");
+    if (lost_sf_hit_d)
+      fail(
+          "line still held after MakeInvalid");    // A line lost again after software read it: the clear names the older
+    // record and must leave the new one.
+    read(pool[4]);
+    step();
+    sf_lost_clear_d = 1'b1;
+    step();
+    insert(pool[4], cl_t'(1));
+    step();
+    reg_sf_lost_clear_valid = 1'b1;
+    reg_sf_lost_clear_line  = pool[4];
+    step();
+    read(pool[4]);
+    step();
+    if (!lost_sf_hit_d) fail("clear removed a record software was never shown");
+    show_all();
 
     // A register clear between the compare and the decide cycle wins.
     kept = pool[6];
@@ -316,9 +361,8 @@ module tb_cghn_sf_lost;
     sf_lost_clear_d         = 1'b1;
     reg_sf_lost_clear_valid = 1'b1;
     reg_sf_lost_clear_line  = pool[7];
-    step();
-
-    // Empty the table.
+    step();  // Empty the table.
+    show_all();
     for (int i = 0; i < POOL; i++) begin
       reg_sf_lost_clear_valid = 1'b1;
       reg_sf_lost_clear_line  = pool[i];
@@ -338,7 +382,8 @@ module tb_cghn_sf_lost;
     if (!sf_reg_lost_status.filter) fail("filter flag not set by a fence");
     sf_lost_pass_end_d = 1'b1;
     step();
-    if (!sf_reg_lost_status.filter) fail("filter flag cleared by a pass that began before the fence");
+    if (!sf_reg_lost_status.filter)
+      fail("filter flag cleared by a pass that began before the fence");
     sf_lost_pass_end_d = 1'b1;
     step();
     if (sf_reg_lost_status.filter) fail("filter flag not cleared by a clean pass");
@@ -376,7 +421,9 @@ module tb_cghn_sf_lost;
     if ($urandom_range(0, 15) == 0) sf_lost_pass_end_d = 1'b1;
     if ($urandom_range(0, 63) == 0) fen_all_fenced = cl_vec_t'($urandom());
     reg_sf_lost_select = lost_select_t'($urandom());
-    if (model_count() == LOST_ENTRIES && sf_lost_insert_d) fail("stimulus inserts into a full table");
+    reg_sf_lost_copy   = $urandom_range(0, 1);
+    if (model_count() == LOST_ENTRIES && sf_lost_insert_d)
+      fail("stimulus inserts into a full table");
     if (sf_lost_insert_d && model_count() == LOST_ENTRIES - 1) full_inserts++;
     step();
   endtask
@@ -428,6 +475,7 @@ module tb_cghn_sf_lost;
     idle_inputs();
     fen_all_fenced     = '1;
     reg_sf_lost_select = '0;
+    reg_sf_lost_copy   = 1'b0;
     model_reset();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -442,8 +490,12 @@ module tb_cghn_sf_lost;
     for (int i = 0; i < RANDOM_CYCLES / 4; i++) random_cycle();
 
     if (hits == 0 || make_invalid_clears == 0 || register_clears == 0 || full_inserts == 0) begin
-      fail($sformatf("random traffic missed a case: %0d hits, %0d MakeInvalid clears, %0d full",
-                     hits, make_invalid_clears, full_inserts));
+      fail($sformatf(
+           "random traffic missed a case: %0d hits, %0d MakeInvalid clears, %0d full",
+           hits,
+           make_invalid_clears,
+           full_inserts
+           ));
     end
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_sf_lost: %0d errors in %0d checks", errors, checks);
