@@ -5,37 +5,43 @@
 module cghn_regs
   import cghn_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        apb_hn_psel,
-    input  logic                        apb_hn_penable,
-    input  logic                        apb_hn_pwrite,
-    input  logic       [APB_ADDR_W-1:0] apb_hn_paddr,
-    input  logic       [APB_DATA_W-1:0] apb_hn_pwdata,
-    output logic       [APB_DATA_W-1:0] hn_apb_prdata,
-    output logic                        hn_apb_pready,
-    output logic                        hn_apb_pslverr,
-    output logic                        hn_soc_irq,
-    input  inst_t                       soc_hn_instance,
-    output logic                        reg_scr_enable,
-    output logic       [          15:0] reg_scr_interval,
-    output logic       [ TIMEOUT_W-1:0] reg_all_timeout,
-    output logic                        reg_fen_unfence_valid,
-    output cl_t                         reg_fen_unfence_cluster,
-    output logic                        reg_fen_synd_pop,
-    input  logic                        sf_all_init_done,
-    input  coh_state_e                  fen_reg_coh_state        [N_CLUSTERS],
-    input  logic                        fen_reg_walk_busy,
-    input  logic                        fen_reg_synd_valid,
-    input  synd_t                       fen_reg_synd,
-    input  logic                        fen_reg_synd_overflow,
-    input  logic                        fen_reg_synd_event,
-    input  synd_src_e                   fen_reg_synd_src,
-    input  logic                        fen_reg_fence_event,
-    input  logic                        sf_reg_backinv_event,
-    input  logic                        scr_reg_probe_event,
-    input  logic       [           7:0] scr_reg_clear_count,
-    input  logic                        mem_reg_bresp_error_event
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          apb_hn_psel,
+    input  logic                          apb_hn_penable,
+    input  logic                          apb_hn_pwrite,
+    input  logic         [APB_ADDR_W-1:0] apb_hn_paddr,
+    input  logic         [APB_DATA_W-1:0] apb_hn_pwdata,
+    output logic         [APB_DATA_W-1:0] hn_apb_prdata,
+    output logic                          hn_apb_pready,
+    output logic                          hn_apb_pslverr,
+    output logic                          hn_soc_irq,
+    input  inst_t                         soc_hn_instance,
+    output logic                          reg_scr_enable,
+    output logic         [          15:0] reg_scr_interval,
+    output logic         [ TIMEOUT_W-1:0] reg_all_timeout,
+    output logic                          reg_fen_unfence_valid,
+    output cl_t                           reg_fen_unfence_cluster,
+    output logic                          reg_fen_synd_pop,
+    input  logic                          sf_all_init_done,
+    input  coh_state_e                    fen_reg_coh_state        [N_CLUSTERS],
+    input  logic                          fen_reg_walk_busy,
+    input  logic                          fen_reg_synd_valid,
+    input  synd_t                         fen_reg_synd,
+    input  logic                          fen_reg_synd_overflow,
+    input  logic                          fen_reg_synd_event,
+    input  synd_src_e                     fen_reg_synd_src,
+    input  logic                          fen_reg_fence_event,
+    input  logic                          sf_reg_backinv_event,
+    input  logic                          scr_reg_probe_event,
+    input  logic         [           7:0] scr_reg_clear_count,
+    input  logic                          mem_reg_bresp_error_event,
+    output lost_select_t                  reg_sf_lost_select,
+    output logic                          reg_sf_lost_copy,
+    output logic                          reg_sf_lost_clear_valid,
+    output line_t                         reg_sf_lost_clear_line,
+    input  lost_status_t                  sf_reg_lost_status,
+    input  lost_entry_t                   sf_reg_lost_entry
 );
 
   // ==========================================================================
@@ -61,6 +67,11 @@ module cghn_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BACKINV = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_PROBES = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLEARS = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_STATUS = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_SELECT = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_INFO = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_LINE = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_CLEAR = 12'h070;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4347_4E01;
   localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd16;
@@ -82,17 +93,20 @@ module cghn_regs
   localparam int unsigned CNT_PROBES = 3;
   localparam int unsigned CNT_CLEARS = 4;
 
-  logic                    access;
-  logic                    write;
-  logic                    mapped;
-  logic [  APB_DATA_W-1:0] read_data;
-  logic [  APB_DATA_W-1:0] param_word;
-  logic [2*APB_DATA_W-1:0] state_words;
-  logic [       IRQ_W-1:0] irq_status_q;
-  logic [       IRQ_W-1:0] irq_enable_q;
-  logic [       IRQ_W-1:0] irq_set;
-  logic [    COUNTERS-1:0] counter_clear;
-  logic [  APB_DATA_W-1:0] counter_q     [COUNTERS];
+  logic                           access;
+  logic                           write;
+  logic                           mapped;
+  logic        [  APB_DATA_W-1:0] read_data;
+  logic        [  APB_DATA_W-1:0] param_word;
+  logic        [2*APB_DATA_W-1:0] state_words;
+  logic        [       IRQ_W-1:0] irq_status_q;
+  logic        [       IRQ_W-1:0] irq_enable_q;
+  logic        [       IRQ_W-1:0] irq_set;
+  logic        [    COUNTERS-1:0] counter_clear;
+  logic        [  APB_DATA_W-1:0] counter_q        [COUNTERS];
+  lost_entry_t                    lost_shown_q;
+  logic        [  APB_DATA_W-1:0] lost_status_word;
+  logic        [  APB_DATA_W-1:0] lost_info_word;
 
   assign access = apb_hn_psel && apb_hn_penable;
   assign write  = access && apb_hn_pwrite;
@@ -216,6 +230,52 @@ module cghn_regs
   );
 
   // ==========================================================================
+  // Lost-line table
+  // ==========================================================================
+
+  // The selected entry is copied in the cycle after the select write, before
+  // the next access can read it, so the two reads describe one entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_sf_lost_select      <= '0;
+      reg_sf_lost_copy        <= 1'b0;
+      reg_sf_lost_clear_valid <= 1'b0;
+    end else begin
+      if (write && (apb_hn_paddr == ADDR_LOST_SELECT)) begin
+        reg_sf_lost_select <= apb_hn_pwdata[LOST_SELECT_W-1:0];
+      end
+      reg_sf_lost_copy        <= write && (apb_hn_paddr == ADDR_LOST_SELECT);
+      reg_sf_lost_clear_valid <= write && (apb_hn_paddr == ADDR_LOST_CLEAR);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_shown_q <= '0;
+    end else if (reg_sf_lost_copy) begin
+      lost_shown_q <= sf_reg_lost_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write && (apb_hn_paddr == ADDR_LOST_CLEAR)) begin
+      reg_sf_lost_clear_line <= apb_hn_pwdata[LINE_W-1:0];
+    end
+  end
+
+  assign lost_status_word = {
+    10'd0,
+    6'(LOST_ENTRIES),
+    6'd0,
+    sf_reg_lost_status.filter,
+    sf_reg_lost_status.full,
+    2'd0,
+    6'(sf_reg_lost_status.count)
+  };
+
+  assign lost_info_word = {24'd0, 4'(lost_shown_q.lost.owner), 3'd0, lost_shown_q.valid};
+
+  // ==========================================================================
   // Read data
   // ==========================================================================
 
@@ -268,6 +328,11 @@ module cghn_regs
       ADDR_CNT_BACKINV:    read_data = counter_q[CNT_BACKINV];
       ADDR_CNT_PROBES:     read_data = counter_q[CNT_PROBES];
       ADDR_CNT_CLEARS:     read_data = counter_q[CNT_CLEARS];
+      ADDR_LOST_STATUS:    read_data = lost_status_word;
+      ADDR_LOST_SELECT:    read_data = APB_DATA_W'(reg_sf_lost_select);
+      ADDR_LOST_INFO:      read_data = lost_info_word;
+      ADDR_LOST_LINE:      read_data = APB_DATA_W'(lost_shown_q.lost.line);
+      ADDR_LOST_CLEAR:     read_data = '0;
       default:             mapped = 1'b0;
     endcase
   end

@@ -27,7 +27,13 @@ module cghn_sf
     input  logic                     mem_sf_wr_hit,
     output logic                     sf_mem_rd_valid,
     output mem_req_t                 sf_mem_rd,
-    output logic                     sf_reg_backinv_event
+    output logic                     sf_reg_backinv_event,
+    input  lost_select_t             reg_sf_lost_select,
+    input  logic                     reg_sf_lost_copy,
+    input  logic                     reg_sf_lost_clear_valid,
+    input  line_t                    reg_sf_lost_clear_line,
+    output lost_status_t             sf_reg_lost_status,
+    output lost_entry_t              sf_reg_lost_entry
 );
 
   // ==========================================================================
@@ -192,6 +198,41 @@ module cghn_sf
   end
 
   // ==========================================================================
+  // Lost-line table
+  // ==========================================================================
+
+  logic       lost_hit_d;
+  logic       lost_full_d;
+  logic       lost_probe_room_d;
+  logic       lost_insert_d;
+  lost_line_t lost_insert_entry_d;
+  logic       lost_clear_d;
+  logic       lost_poison_d;
+  logic       lost_pass_end_d;
+
+  cghn_sf_lost u_lost (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sf_lost_read_valid_r   (valid_r),
+      .sf_lost_read_line_r    (op_r.line),
+      .lost_sf_hit_d          (lost_hit_d),
+      .lost_sf_full_d         (lost_full_d),
+      .lost_sf_probe_room_d   (lost_probe_room_d),
+      .sf_lost_insert_d       (lost_insert_d),
+      .sf_lost_insert_entry_d (lost_insert_entry_d),
+      .sf_lost_clear_d        (lost_clear_d),
+      .sf_lost_poison_d       (lost_poison_d),
+      .sf_lost_pass_end_d     (lost_pass_end_d),
+      .fen_all_fenced         (fen_all_fenced),
+      .reg_sf_lost_select     (reg_sf_lost_select),
+      .reg_sf_lost_copy       (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid(reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status     (sf_reg_lost_status),
+      .sf_reg_lost_entry      (sf_reg_lost_entry)
+  );
+
+  // ==========================================================================
   // Decide stage
   // ==========================================================================
 
@@ -232,39 +273,47 @@ module cghn_sf
   end
 
   cghn_sf_decide u_decide (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .decide_valid_d       (valid_d),
-      .decide_op_d          (op_d),
-      .decide_set_d         (set_in_d),
-      .decide_age_d         (age_in_d),
-      .decide_tag_equal_d   (tag_equal_in_d),
-      .decide_pinned_d      (pinned_in_d),
-      .decide_claimed_d     (claimed_in_d),
-      .decide_wr_pending_d  (wr_pending_d),
-      .fen_all_fenced       (fen_all_fenced),
-      .trk_sf_int_valid     (trk_sf_int_valid),
-      .trk_sf_int_idx       (trk_sf_int_idx),
-      .trk_sf_int_quota_ok  (trk_sf_int_quota_ok),
-      .decide_new_set_d     (new_set_d),
-      .decide_new_age_d     (new_age_d),
-      .decide_held_ways_d   (held_ways_d),
-      .decide_install_d     (install_d),
-      .decide_install_way_d (install_way_d),
-      .decide_victim_claim_d(victim_claim_d),
-      .decide_victim_tag_d  (victim_tag_d),
-      .decide_set_claim_d   (set_claim_d),
-      .sf_trk_dec_valid     (sf_trk_dec_valid),
-      .sf_trk_dec           (sf_trk_dec),
-      .sf_trk_backinv_valid (sf_trk_backinv_valid),
-      .sf_trk_backinv       (sf_trk_backinv),
-      .sf_scr_scrub_valid   (sf_scr_scrub_valid),
-      .sf_scr_scrub         (sf_scr_scrub),
-      .sf_scr_deferred      (sf_scr_deferred),
-      .sf_fen_walk_ack      (sf_fen_walk_ack),
-      .sf_mem_rd_valid      (sf_mem_rd_valid),
-      .sf_mem_rd            (sf_mem_rd),
-      .sf_reg_backinv_event (sf_reg_backinv_event)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .decide_valid_d        (valid_d),
+      .decide_op_d           (op_d),
+      .decide_set_d          (set_in_d),
+      .decide_age_d          (age_in_d),
+      .decide_tag_equal_d    (tag_equal_in_d),
+      .decide_pinned_d       (pinned_in_d),
+      .decide_claimed_d      (claimed_in_d),
+      .decide_wr_pending_d   (wr_pending_d),
+      .fen_all_fenced        (fen_all_fenced),
+      .trk_sf_int_valid      (trk_sf_int_valid),
+      .trk_sf_int_idx        (trk_sf_int_idx),
+      .trk_sf_int_quota_ok   (trk_sf_int_quota_ok),
+      .lost_sf_hit_d         (lost_hit_d),
+      .lost_sf_full_d        (lost_full_d),
+      .lost_sf_probe_room_d  (lost_probe_room_d),
+      .decide_new_set_d      (new_set_d),
+      .decide_new_age_d      (new_age_d),
+      .decide_held_ways_d    (held_ways_d),
+      .decide_install_d      (install_d),
+      .decide_install_way_d  (install_way_d),
+      .decide_victim_claim_d (victim_claim_d),
+      .decide_victim_tag_d   (victim_tag_d),
+      .decide_set_claim_d    (set_claim_d),
+      .sf_trk_dec_valid      (sf_trk_dec_valid),
+      .sf_trk_dec            (sf_trk_dec),
+      .sf_trk_backinv_valid  (sf_trk_backinv_valid),
+      .sf_trk_backinv        (sf_trk_backinv),
+      .sf_scr_scrub_valid    (sf_scr_scrub_valid),
+      .sf_scr_scrub          (sf_scr_scrub),
+      .sf_scr_deferred       (sf_scr_deferred),
+      .sf_fen_walk_ack       (sf_fen_walk_ack),
+      .sf_mem_rd_valid       (sf_mem_rd_valid),
+      .sf_mem_rd             (sf_mem_rd),
+      .sf_reg_backinv_event  (sf_reg_backinv_event),
+      .sf_lost_insert_d      (lost_insert_d),
+      .sf_lost_insert_entry_d(lost_insert_entry_d),
+      .sf_lost_clear_d       (lost_clear_d),
+      .sf_lost_poison_d      (lost_poison_d),
+      .sf_lost_pass_end_d    (lost_pass_end_d)
   );
 
   // ==========================================================================

@@ -22,6 +22,9 @@ module cghn_sf_decide
     input  logic         trk_sf_int_valid,
     input  trk_t         trk_sf_int_idx,
     input  cl_vec_t      trk_sf_int_quota_ok,
+    input  logic         lost_sf_hit_d,
+    input  logic         lost_sf_full_d,
+    input  logic         lost_sf_probe_room_d,
     output sf_set_t      decide_new_set_d,
     output way_vec_t     decide_new_age_d,
     output way_vec_t     decide_held_ways_d,
@@ -40,7 +43,12 @@ module cghn_sf_decide
     output logic         sf_fen_walk_ack,
     output logic         sf_mem_rd_valid,
     output mem_req_t     sf_mem_rd,
-    output logic         sf_reg_backinv_event
+    output logic         sf_reg_backinv_event,
+    output logic         sf_lost_insert_d,
+    output lost_line_t   sf_lost_insert_entry_d,
+    output logic         sf_lost_clear_d,
+    output logic         sf_lost_poison_d,
+    output logic         sf_lost_pass_end_d
 );
 
   // ==========================================================================
@@ -151,6 +159,7 @@ module cghn_sf_decide
       .table_hit             (hit),
       .table_entry           (select_entry),
       .table_fenced          (fen_all_fenced),
+      .table_lost            (lost_sf_hit_d),
       .table_poison          (table_poison),
       .table_illegal         (table_illegal),
       .table_allocate        (table_allocate),
@@ -201,10 +210,43 @@ module cghn_sf_decide
       .victim_set_full(victim_set_full)
   );
 
-  assign victim_owned   = way_uq[victim_way] || way_ow[victim_way];
-  assign victim_shared  = way_sc[victim_way];
-  assign victim_holders = way_holders[victim_way];
-  assign internal_ok    = trk_sf_int_valid && (victim_holders & ~trk_sf_int_quota_ok) == '0;
+  // ==========================================================================
+  // Move into the lost-line table
+  // ==========================================================================
+
+  // A poisoned way that no transaction pins can give its line to the lost-line
+  // table. Holders left on it are back-invalidated as for an SC victim.
+  way_vec_t movable_ways;
+  way_vec_t move_onehot;
+  logic     move_found;
+  way_t     move_way;
+  cl_vec_t  move_holders;
+  logic     move_backinv;
+  logic     move_internal_ok;
+  logic     lookup_move;
+  logic     probe_move;
+  logic     move_taken;
+  way_t     alloc_way;
+
+  assign movable_ways = way_poisoned & ~decide_pinned_d;
+
+  cghn_first_one #(
+      .N(SF_WAYS)
+  ) u_move (
+      .first_vector(movable_ways),
+      .first_found (move_found),
+      .first_onehot(move_onehot),
+      .first_index (move_way)
+  );
+
+  assign move_holders     = way_holders[move_way];
+  assign move_backinv     = move_holders != '0;
+  assign move_internal_ok = trk_sf_int_valid && (move_holders & ~trk_sf_int_quota_ok) == '0;
+
+  assign victim_owned     = way_uq[victim_way] || way_ow[victim_way];
+  assign victim_shared    = way_sc[victim_way];
+  assign victim_holders   = way_holders[victim_way];
+  assign internal_ok      = trk_sf_int_valid && (victim_holders & ~trk_sf_int_quota_ok) == '0;
 
   // ==========================================================================
   // Lookup result
@@ -217,6 +259,11 @@ module cghn_sf_decide
   logic        lookup_backinv;
   logic        lookup_has_way;
   way_t        lookup_way;
+  logic        lookup_full;
+
+  // A set with no victim and no movable way is full only when nothing in it
+  // is pinned, because a pinned way frees up at its retirement.
+  assign lookup_full = victim_set_full && (decide_pinned_d & way_poisoned) == '0;
 
   // An owned victim is not replaced: its back-invalidation empties the way
   // and the request parks until that retires.
@@ -225,6 +272,7 @@ module cghn_sf_decide
     lookup_err     = ERR_NONE;
     lookup_install = 1'b0;
     lookup_backinv = 1'b0;
+    lookup_move    = 1'b0;
     if (decide_claimed_d) begin
       lookup_result = DEC_RETRY;
     end else if (table_poison) begin
@@ -234,9 +282,17 @@ module cghn_sf_decide
       lookup_result = DEC_ERROR;
       lookup_err    = ERR_ILLEGAL;
     end else if (table_allocate) begin
-      if (!victim_found) begin
-        lookup_result = victim_set_full ? DEC_ERROR : DEC_PARK;
-        lookup_err    = victim_set_full ? ERR_SET_FULL : ERR_NONE;
+      if (!victim_found && move_found && !lost_sf_full_d) begin
+        if (move_backinv && !move_internal_ok) begin
+          lookup_result = DEC_PARK;
+        end else begin
+          lookup_install = 1'b1;
+          lookup_backinv = move_backinv;
+          lookup_move    = 1'b1;
+        end
+      end else if (!victim_found) begin
+        lookup_result = lookup_full ? DEC_ERROR : DEC_PARK;
+        lookup_err    = lookup_full ? ERR_SET_FULL : ERR_NONE;
       end else if (victim_owned) begin
         lookup_result  = DEC_PARK;
         lookup_backinv = internal_ok;
@@ -252,8 +308,9 @@ module cghn_sf_decide
 
   assign lookup_go      = is_lookup && lookup_result == DEC_GO;
   assign lookup_has_way = lookup_go && (hit || lookup_install);
-  assign lookup_way     = table_allocate ? victim_way : hit_way;
-  assign victim_taken   = is_lookup && (lookup_install || lookup_backinv);
+  assign alloc_way      = (is_probe || lookup_move) ? move_way : victim_way;
+  assign lookup_way     = table_allocate ? alloc_way : hit_way;
+  assign victim_taken   = is_lookup && !lookup_move && (lookup_install || lookup_backinv);
 
   // ==========================================================================
   // Scrub probe
@@ -274,7 +331,12 @@ module cghn_sf_decide
     end
   end
 
-  assign scrub_ok = trk_sf_int_valid && !decide_claimed_d &&
+  // A probe that moves a way with holders gives its internal entry to that
+  // back-invalidation and is deferred, so the set is probed again.
+  assign probe_move = is_probe && !decide_claimed_d && move_found && lost_sf_probe_room_d &&
+      (!move_backinv || move_internal_ok);
+
+  assign scrub_ok = trk_sf_int_valid && !decide_claimed_d && !(probe_move && move_backinv) &&
       (query_holders & ~trk_sf_int_quota_ok) == '0;
 
   // ==========================================================================
@@ -321,6 +383,9 @@ module cghn_sf_decide
       end
       OP_SCRUB_PROBE: begin
         decide_new_age_d = '0;
+        if (probe_move) begin
+          decide_new_set_d[move_way] = '0;
+        end
       end
       OP_SCRUB_CLEAR: begin
         decide_new_set_d = clear_set;
@@ -336,9 +401,9 @@ module cghn_sf_decide
   assign decide_held_ways_d    = (lookup_has_way || (is_lookup && lookup_backinv)) ?
       way_vec_t'(1) << lookup_way : '0;
   assign decide_install_d = lookup_go && lookup_install;
-  assign decide_install_way_d = victim_way;
-  assign decide_victim_claim_d = is_lookup && lookup_backinv;
-  assign decide_victim_tag_d = decide_set_d[victim_way].tag;
+  assign decide_install_way_d = alloc_way;
+  assign decide_victim_claim_d = (is_lookup && lookup_backinv) || move_taken;
+  assign decide_victim_tag_d = decide_set_d[alloc_way].tag;
   assign decide_set_claim_d = is_probe && scrub_ok;
 
   // ==========================================================================
@@ -391,18 +456,19 @@ module cghn_sf_decide
   // Spawned transactions and memory read
   // ==========================================================================
 
-  assign sf_trk_backinv_valid = is_lookup && lookup_backinv;
+  assign sf_trk_backinv_valid = (is_lookup && lookup_backinv) || (probe_move && move_backinv);
   assign sf_reg_backinv_event = sf_trk_backinv_valid;
 
+  // The holders of a moved line get the SC victim treatment.
   always_comb begin
     sf_trk_backinv         = '0;
     sf_trk_backinv.trk_idx = trk_sf_int_idx;
-    sf_trk_backinv.line    = {decide_set_d[victim_way].tag, op_set};
+    sf_trk_backinv.line    = {decide_set_d[alloc_way].tag, op_set};
     sf_trk_backinv.set     = op_set;
-    sf_trk_backinv.way     = victim_way;
-    sf_trk_backinv.holders = victim_holders;
-    sf_trk_backinv.state   = decide_set_d[victim_way].state;
-    sf_trk_backinv.owner   = decide_set_d[victim_way].owner;
+    sf_trk_backinv.way     = alloc_way;
+    sf_trk_backinv.holders = way_holders[alloc_way];
+    sf_trk_backinv.state   = move_taken ? SF_SC : decide_set_d[alloc_way].state;
+    sf_trk_backinv.owner   = decide_set_d[alloc_way].owner;
   end
 
   assign sf_scr_scrub_valid = is_probe && scrub_ok;
@@ -422,6 +488,23 @@ module cghn_sf_decide
   assign sf_fen_walk_ack = is_walk;
 
   assign sf_mem_rd_valid = lookup_go && table_mem_read;
+
+  // ==========================================================================
+  // Lost-line table
+  // ==========================================================================
+
+  assign move_taken = (lookup_go && lookup_move) || probe_move;
+  assign sf_lost_insert_d = move_taken;
+  assign sf_lost_insert_entry_d = '{
+          line: {decide_set_d[move_way].tag, op_set},
+          owner: decide_set_d[move_way].owner
+      };
+  assign sf_lost_clear_d = lookup_go && lost_sf_hit_d && decide_op_d.req_op == REQ_MAKE_INVALID;
+
+  // Poison that stays in the filter keeps the filter flag of the table set.
+  assign sf_lost_poison_d = (is_update && decide_op_d.update.poison) ||
+      (is_probe && (way_poisoned & ~(probe_move ? move_onehot : '0)) != '0);
+  assign sf_lost_pass_end_d = sf_scr_scrub_valid && op_set == set_t'(SF_SETS - 1);
 
   always_comb begin
     sf_mem_rd         = '0;

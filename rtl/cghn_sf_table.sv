@@ -11,6 +11,7 @@ module cghn_sf_table
     input  logic       table_hit,
     input  sf_entry_t  table_entry,
     input  cl_vec_t    table_fenced,
+    input  logic       table_lost,
     output logic       table_poison,
     output logic       table_illegal,
     output logic       table_allocate,
@@ -64,7 +65,7 @@ module cghn_sf_table
   assign others          = holders & ~requester_bit;
   assign owned           = state == SF_UQ || state == SF_OW;
   assign owner_present   = owned && holders[owner];
-  assign poisoned        = owned && !holders[owner];
+  assign poisoned        = (owned && !holders[owner]) || table_lost;
   assign requester_owns  = owner_present && owner == table_requester;
   assign requester_holds = holders[table_requester];
   assign owner_target    = others & owner_bit;

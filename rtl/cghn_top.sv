@@ -169,6 +169,12 @@ module cghn_top
   logic                            sf_mem_rd_valid;
   mem_req_t                        sf_mem_rd;
   logic                            sf_reg_backinv_event;
+  lost_select_t                    reg_sf_lost_select;
+  logic                            reg_sf_lost_copy;
+  logic                            reg_sf_lost_clear_valid;
+  line_t                           reg_sf_lost_clear_line;
+  lost_status_t                    sf_reg_lost_status;
+  lost_entry_t                     sf_reg_lost_entry;
   logic                            scr_snp_req_valid;
   snp_req_t                        scr_snp_req;
   logic                            snp_scr_req_ready;
@@ -354,7 +360,13 @@ module cghn_top
       .mem_sf_wr_hit (mem_sf_wr_hit),
       .sf_mem_rd_valid (sf_mem_rd_valid),
       .sf_mem_rd (sf_mem_rd),
-      .sf_reg_backinv_event (sf_reg_backinv_event)
+      .sf_reg_backinv_event (sf_reg_backinv_event),
+      .reg_sf_lost_select (reg_sf_lost_select),
+      .reg_sf_lost_copy (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid (reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status (sf_reg_lost_status),
+      .sf_reg_lost_entry (sf_reg_lost_entry)
   );
 
   cghn_snoop u_snoop (
@@ -605,7 +617,13 @@ module cghn_top
       .sf_reg_backinv_event (sf_reg_backinv_event),
       .scr_reg_probe_event (scr_reg_probe_event),
       .scr_reg_clear_count (scr_reg_clear_count),
-      .mem_reg_bresp_error_event (mem_reg_bresp_error_event)
+      .mem_reg_bresp_error_event (mem_reg_bresp_error_event),
+      .reg_sf_lost_select (reg_sf_lost_select),
+      .reg_sf_lost_copy (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid (reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status (sf_reg_lost_status),
+      .sf_reg_lost_entry (sf_reg_lost_entry)
   );
 
 endmodule

@@ -27,5 +27,7 @@ bind cghn_sf cghn_sf_chk u_cghn_sf_chk (
     .tag_equal_in_d      (tag_equal_in_d),
     .pinned_in_d         (pinned_in_d),
     .new_set_d           (new_set_d),
-    .new_age_d           (new_age_d)
+    .new_age_d           (new_age_d),
+    .lost_insert_d       (lost_insert_d),
+    .lost_insert_entry_d (lost_insert_entry_d)
 );

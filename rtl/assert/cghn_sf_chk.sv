@@ -31,7 +31,9 @@ module cghn_sf_chk
     input way_vec_t                 tag_equal_in_d,
     input way_vec_t                 pinned_in_d,
     input sf_set_t                  new_set_d,
-    input way_vec_t                 new_age_d
+    input way_vec_t                 new_age_d,
+    input logic                     lost_insert_d,
+    input lost_line_t               lost_insert_entry_d
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -45,6 +47,7 @@ module cghn_sf_chk
   logic                 lookup_d;
   logic                 unpoison_allowed_d;
   logic                 lookup_changes_nothing_d;
+  way_vec_t             moved_ways_d;
 
   function automatic logic entry_poisoned(sf_entry_t entry, cl_vec_t fenced);
     cl_vec_t holders;
@@ -56,9 +59,13 @@ module cghn_sf_chk
   assign lookup_d    = valid_d && op_d.kind == OP_LOOKUP;
 
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_way
-    assign valid_ways_d[w]      = set_in_d[w].state != SF_INV;
+    assign valid_ways_d[w] = set_in_d[w].state != SF_INV;
     assign poisoned_before_d[w] = entry_poisoned(set_in_d[w], fen_all_fenced);
-    assign poisoned_after_d[w]  = entry_poisoned(new_set_d[w], fen_all_fenced);
+    assign poisoned_after_d[w] = entry_poisoned(new_set_d[w], fen_all_fenced);
+    assign moved_ways_d[w]      = lost_insert_d &&
+        lost_insert_entry_d.line == {set_in_d[w].tag, line_set(
+        op_d.line
+    )};
   end
 
   assign hit_ways_d = tag_equal_in_d & valid_ways_d;
@@ -126,8 +133,10 @@ module cghn_sf_chk
       sf_trk_backinv_valid |-> trk_sf_int_valid && !pinned_in_d[sf_trk_backinv.way])
   else $error("cghn_sf: back-invalidation without an entry or on a pinned way");
 
+  // A poisoned victim only when its line moves into the lost-line table
   assert property (@(posedge clk) disable iff (!rst_n)
-      sf_trk_backinv_valid |-> !poisoned_before_d[sf_trk_backinv.way])
+      sf_trk_backinv_valid |->
+      !poisoned_before_d[sf_trk_backinv.way] || moved_ways_d[sf_trk_backinv.way])
   else $error("cghn_sf: poisoned victim");
 
   assert property (@(posedge clk) disable iff (!rst_n) sf_scr_scrub_valid |-> trk_sf_int_valid)
@@ -147,11 +156,17 @@ module cghn_sf_chk
       lookup_d && sf_trk_dec.result != DEC_GO |-> lookup_changes_nothing_d)
   else $error("cghn_sf: refused lookup changed the set");
 
-  // Poison is cleared only by MakeInvalid or by an update op that sets the
-  // state or owner or adds a holder
+  // Poison is cleared only by MakeInvalid, by an update op that sets the
+  // state or owner or adds a holder, or by a move into the lost-line table
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_d && (poisoned_before_d & ~poisoned_after_d) != '0 |-> unpoison_allowed_d)
+      valid_d && (poisoned_before_d & ~poisoned_after_d & ~moved_ways_d) != '0 |->
+      unpoison_allowed_d)
   else $error("cghn_sf: poison erased");
+
+  // A move takes the line of a poisoned way of the op's own set
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_insert_d |-> valid_d && (moved_ways_d & poisoned_before_d) != '0)
+  else $error("cghn_sf: lost-line table given a line that was not poisoned here");
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -5,36 +5,52 @@
 module tb_cghn_regs;
   import cghn_pkg::*;
 
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL           = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_SCRUB_INTERVAL = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TIMEOUT        = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_UNFENCE        = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FENCES     = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_UNMAPPED       = 12'hFFC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TIMEOUT = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNFENCE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FENCES = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNMAPPED = 12'hFFC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_STATUS = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_SELECT = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_INFO = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_LINE = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_CLEAR = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOST_SPARE = 12'h074;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  apb_hn_psel;
-  logic                  apb_hn_penable;
-  logic                  apb_hn_pwrite;
-  logic [APB_ADDR_W-1:0] apb_hn_paddr;
-  logic [APB_DATA_W-1:0] apb_hn_pwdata;
-  logic [APB_DATA_W-1:0] hn_apb_prdata;
-  logic                  hn_apb_pready;
-  logic                  hn_apb_pslverr;
-  logic                  hn_soc_irq;
-  logic                  reg_scr_enable;
-  logic [          15:0] reg_scr_interval;
-  logic [ TIMEOUT_W-1:0] reg_all_timeout;
-  logic                  reg_fen_unfence_valid;
-  cl_t                   reg_fen_unfence_cluster;
-  logic                  reg_fen_synd_pop;
-  coh_state_e            fen_reg_coh_state       [N_CLUSTERS];
-  logic                  fen_reg_fence_event;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          apb_hn_psel;
+  logic                          apb_hn_penable;
+  logic                          apb_hn_pwrite;
+  logic         [APB_ADDR_W-1:0] apb_hn_paddr;
+  logic         [APB_DATA_W-1:0] apb_hn_pwdata;
+  logic         [APB_DATA_W-1:0] hn_apb_prdata;
+  logic                          hn_apb_pready;
+  logic                          hn_apb_pslverr;
+  logic                          hn_soc_irq;
+  logic                          reg_scr_enable;
+  logic         [          15:0] reg_scr_interval;
+  logic         [ TIMEOUT_W-1:0] reg_all_timeout;
+  logic                          reg_fen_unfence_valid;
+  cl_t                           reg_fen_unfence_cluster;
+  logic                          reg_fen_synd_pop;
+  coh_state_e                    fen_reg_coh_state       [N_CLUSTERS];
+  logic                          fen_reg_fence_event;
+  lost_select_t                  reg_sf_lost_select;
+  logic                          reg_sf_lost_copy;
+  int                            lost_copies;
+  logic                          reg_sf_lost_clear_valid;
+  line_t                         reg_sf_lost_clear_line;
+  lost_status_t                  sf_reg_lost_status;
+  lost_entry_t                   sf_reg_lost_entry;
+  lost_entry_t                   lost_table              [        32];
+  int                            lost_clears;
+  line_t                         lost_clear_last;
 
-  int                    errors;
-  int                    unfences;
-  cl_t                   unfence_last;
+  int                            errors;
+  int                            unfences;
+  cl_t                           unfence_last;
 
   // ==========================================================================
   // Design
@@ -71,8 +87,17 @@ module tb_cghn_regs;
       .sf_reg_backinv_event     (1'b0),
       .scr_reg_probe_event      (1'b0),
       .scr_reg_clear_count      (8'd0),
-      .mem_reg_bresp_error_event(1'b0)
+      .mem_reg_bresp_error_event(1'b0),
+      .reg_sf_lost_select       (reg_sf_lost_select),
+      .reg_sf_lost_copy         (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid  (reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line   (reg_sf_lost_clear_line),
+      .sf_reg_lost_status       (sf_reg_lost_status),
+      .sf_reg_lost_entry        (sf_reg_lost_entry)
   );
+
+  // Table view as the snoop filter gives it: the selected entry, combinational
+  assign sf_reg_lost_entry = lost_table[reg_sf_lost_select];
 
   // ==========================================================================
   // Clock, reset and monitors
@@ -81,6 +106,14 @@ module tb_cghn_regs;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reg_sf_lost_copy) lost_copies++;
+    if (rst_n && reg_sf_lost_clear_valid) begin
+      lost_clears++;
+      lost_clear_last = reg_sf_lost_clear_line;
+    end
   end
 
   always @(posedge clk) begin
@@ -149,6 +182,11 @@ module tb_cghn_regs;
     apb_hn_paddr        = '0;
     apb_hn_pwdata       = '0;
     fen_reg_fence_event = 1'b0;
+    lost_clears         = 0;
+    lost_copies         = 0;
+    lost_clear_last     = '0;
+    sf_reg_lost_status  = '0;
+    foreach (lost_table[i]) lost_table[i] = '0;
     foreach (fen_reg_coh_state[c]) fen_reg_coh_state[c] = COH_IDLE;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -194,6 +232,54 @@ module tb_cghn_regs;
     end
     apb_read(ADDR_CNT_FENCES, data, slverr);
     if (data != 32'd3) fail($sformatf("fence counter %0d", data));
+
+    // Lost-line table status: the entry count is fixed, the rest comes from
+    // the table
+    apb_read(ADDR_LOST_STATUS, data, slverr);
+    if (data != (32'(LOST_ENTRIES) << 16) || slverr) fail($sformatf("lost status %h", data));
+    sf_reg_lost_status = '{count: LOST_COUNT_W'(5), full: 1'b0, filter: 1'b1};
+    apb_read(ADDR_LOST_STATUS, data, slverr);
+    if (data != ((32'(LOST_ENTRIES) << 16) | 32'h0000_0205)) begin
+      fail($sformatf("lost status %h with five entries and the filter flag", data));
+    end
+    sf_reg_lost_status = '{count: LOST_COUNT_W'(LOST_ENTRIES), full: 1'b1, filter: 1'b0};
+    apb_read(ADDR_LOST_STATUS, data, slverr);
+    if (data != ((32'(LOST_ENTRIES) << 16) | 32'h0000_0100 | 32'(LOST_ENTRIES))) begin
+      fail($sformatf("lost status %h when full", data));
+    end
+
+    // Readout: a select write copies the entry, which then holds still
+    apb_read(ADDR_LOST_INFO, data, slverr);
+    if (data != '0 || slverr) fail("lost info not zero out of reset");
+    lost_table[2] = '{valid: 1'b1, lost: '{line: 32'hA5A5_1234, owner: cl_t'(N_CLUSTERS - 1)}};
+    apb_write(ADDR_LOST_SELECT, 32'd2);
+    apb_read(ADDR_LOST_SELECT, data, slverr);
+    if (data != 32'd2) fail($sformatf("lost select reads %0d", data));
+    lost_table[2] = '{valid: 1'b1, lost: '{line: 32'h0000_0001, owner: '0}};
+    apb_read(ADDR_LOST_INFO, data, slverr);
+    if (data != ((32'(N_CLUSTERS - 1) << 4) | 32'h1)) fail($sformatf("lost info %h", data));
+    apb_read(ADDR_LOST_LINE, data, slverr);
+    if (data != 32'hA5A5_1234) fail($sformatf("lost line %h, not the copy", data));
+    apb_write(ADDR_LOST_SELECT, 32'd2);
+    apb_read(ADDR_LOST_LINE, data, slverr);
+    if (data != 32'h0000_0001) fail($sformatf("lost line %h after a new select", data));
+    if (lost_copies != 2) fail($sformatf("%0d copy pulses for two select writes", lost_copies));
+    apb_write(ADDR_LOST_SELECT, 32'd3);
+    apb_read(ADDR_LOST_INFO, data, slverr);
+    if (data != '0) fail($sformatf("lost info %h for an invalid entry", data));
+    apb_read(ADDR_LOST_LINE, data, slverr);
+    if (data != '0) fail($sformatf("lost line %h for an invalid entry", data));
+
+    // Clear: one pulse with the written line, reads as zero
+    apb_write(ADDR_LOST_CLEAR, 32'hDEAD_BEEF);
+    repeat (2) @(negedge clk);
+    if (lost_clears != 1 || lost_clear_last != 32'hDEAD_BEEF) begin
+      fail($sformatf("lost clear gave %0d pulses, line %h", lost_clears, lost_clear_last));
+    end
+    apb_read(ADDR_LOST_CLEAR, data, slverr);
+    if (data != '0 || slverr) fail("lost clear does not read as zero");
+    apb_read(ADDR_LOST_SPARE, data, slverr);
+    if (!slverr) fail("offset 0x074 is mapped");
 
     // Unmapped address
     apb_read(ADDR_UNMAPPED, data, slverr);

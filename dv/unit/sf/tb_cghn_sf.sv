@@ -54,6 +54,8 @@ module tb_cghn_sf;
     logic         walk_ack;
     logic         mem_rd_valid;
     logic         victim_owned;
+    logic         moved;
+    lost_line_t   moved_line;
   } expect_t;
 
   typedef struct {
@@ -113,31 +115,43 @@ module tb_cghn_sf;
   logic                     sf_mem_rd_valid;
   mem_req_t                 sf_mem_rd;
   logic                     sf_reg_backinv_event;
+  lost_select_t             reg_sf_lost_select;
+  logic                     reg_sf_lost_copy;
+  logic                     reg_sf_lost_clear_valid;
+  line_t                    reg_sf_lost_clear_line;
+  lost_status_t             sf_reg_lost_status;
+  lost_entry_t              sf_reg_lost_entry;
 
   cghn_sf u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .sf_all_init_done    (sf_all_init_done),
-      .sf_trk_bank_ready   (sf_trk_bank_ready),
-      .trk_sf_op_valid     (trk_sf_op_valid),
-      .trk_sf_op           (trk_sf_op),
-      .trk_sf_int_valid    (trk_sf_int_valid),
-      .trk_sf_int_idx      (trk_sf_int_idx),
-      .trk_sf_int_quota_ok (trk_sf_int_quota_ok),
-      .fen_all_fenced      (fen_all_fenced),
-      .sf_trk_dec_valid    (sf_trk_dec_valid),
-      .sf_trk_dec          (sf_trk_dec),
-      .sf_trk_backinv_valid(sf_trk_backinv_valid),
-      .sf_trk_backinv      (sf_trk_backinv),
-      .sf_scr_scrub_valid  (sf_scr_scrub_valid),
-      .sf_scr_scrub        (sf_scr_scrub),
-      .sf_scr_deferred     (sf_scr_deferred),
-      .sf_fen_walk_ack     (sf_fen_walk_ack),
-      .sf_mem_chk_line     (sf_mem_chk_line),
-      .mem_sf_wr_hit       (mem_sf_wr_hit),
-      .sf_mem_rd_valid     (sf_mem_rd_valid),
-      .sf_mem_rd           (sf_mem_rd),
-      .sf_reg_backinv_event(sf_reg_backinv_event)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sf_all_init_done       (sf_all_init_done),
+      .sf_trk_bank_ready      (sf_trk_bank_ready),
+      .trk_sf_op_valid        (trk_sf_op_valid),
+      .trk_sf_op              (trk_sf_op),
+      .trk_sf_int_valid       (trk_sf_int_valid),
+      .trk_sf_int_idx         (trk_sf_int_idx),
+      .trk_sf_int_quota_ok    (trk_sf_int_quota_ok),
+      .fen_all_fenced         (fen_all_fenced),
+      .sf_trk_dec_valid       (sf_trk_dec_valid),
+      .sf_trk_dec             (sf_trk_dec),
+      .sf_trk_backinv_valid   (sf_trk_backinv_valid),
+      .sf_trk_backinv         (sf_trk_backinv),
+      .sf_scr_scrub_valid     (sf_scr_scrub_valid),
+      .sf_scr_scrub           (sf_scr_scrub),
+      .sf_scr_deferred        (sf_scr_deferred),
+      .sf_fen_walk_ack        (sf_fen_walk_ack),
+      .sf_mem_chk_line        (sf_mem_chk_line),
+      .mem_sf_wr_hit          (mem_sf_wr_hit),
+      .sf_mem_rd_valid        (sf_mem_rd_valid),
+      .sf_mem_rd              (sf_mem_rd),
+      .sf_reg_backinv_event   (sf_reg_backinv_event),
+      .reg_sf_lost_select     (reg_sf_lost_select),
+      .reg_sf_lost_copy       (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid(reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status     (sf_reg_lost_status),
+      .sf_reg_lost_entry      (sf_reg_lost_entry)
   );
 
   // Outstanding-write hits follow a fixed function of the line.
@@ -156,31 +170,42 @@ module tb_cghn_sf;
   // Model state
   // ==========================================================================
 
-  sf_set_t     model_set           [ SF_SETS];
-  way_vec_t    model_age           [ SF_SETS];
+  sf_set_t     model_set           [     SF_SETS];
+  way_vec_t    model_age           [     SF_SETS];
   way_t        model_round;
-  set_t        set_pool            [SET_POOL];
-  pipe_t       pipe                [       $];
-  history_t    history             [       $];
-  live_t       live                [LIVE_MAX];
+  set_t        set_pool            [    SET_POOL];
+  pipe_t       pipe                [           $];
+  history_t    history             [           $];
+  live_t       live                [    LIVE_MAX];
   int unsigned cycle;
   int unsigned errors;
   int unsigned issued;
-  int unsigned cell_count          [       8] [CLASSES];
-  int unsigned tier_count          [       6];
-  int unsigned result_count        [       5];
-  int unsigned slot_count          [       4];
-  int unsigned bypass_count        [       4];
-  int unsigned kind_count          [       5];
+  int unsigned cell_count          [           8] [CLASSES];
+  int unsigned tier_count          [           6];
+  int unsigned result_count        [           5];
+  int unsigned slot_count          [           4];
+  int unsigned bypass_count        [           4];
+  int unsigned kind_count          [           5];
   int unsigned backinv_count;
   int unsigned scrub_count;
   int unsigned deferred_count;
   int unsigned update_poison_count;
-  bank_t       bank_at             [       3];
-  logic        bank_valid_at       [       3];
-  set_t        set_at              [       2];
+  bank_t       bank_at             [           3];
+  logic        bank_valid_at       [           3];
+  set_t        set_at              [           2];
   cl_vec_t     fenced_next;
   logic        tracking;
+
+  // Lost-line table model: lowest free entry first
+  logic        lost_valid          [LOST_ENTRIES];
+  lost_line_t  lost_entry          [LOST_ENTRIES];
+  logic        lost_cleared        [LOST_ENTRIES];
+  logic        lost_seen           [LOST_ENTRIES];
+  logic        lost_copied         [LOST_ENTRIES];
+  int unsigned lookup_move_count;
+  int unsigned probe_move_count;
+  int unsigned lost_hit_count;
+  int unsigned lost_full_count;
 
   // ==========================================================================
   // Set model helpers
@@ -251,6 +276,8 @@ module tb_cghn_sf;
     result.walk_ack      = 1'b0;
     result.mem_rd_valid  = 1'b0;
     result.victim_owned  = 1'b0;
+    result.moved         = 1'b0;
+    result.moved_line    = '0;
     return result;
   endfunction
 
@@ -261,6 +288,48 @@ module tb_cghn_sf;
       result = way_vec_t'(1) << way;
     end
     return result;
+  endfunction
+
+  // ==========================================================================
+  // Lost-line table model
+  // ==========================================================================
+
+  function automatic int lost_count();
+    int count;
+    count = 0;
+    for (int i = 0; i < LOST_ENTRIES; i++) count += int'(lost_valid[i]);
+    return count;
+  endfunction
+
+  function automatic int lost_index(line_t line);
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      if (lost_valid[i] && lost_entry[i].line == line) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void lost_insert(lost_line_t entry);
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      if (!lost_valid[i]) begin
+        lost_valid[i] = 1'b1;
+        lost_seen[i]  = 1'b0;
+        lost_entry[i] = entry;
+        return;
+      end
+    end
+  endfunction
+
+  // Lowest poisoned way that no transaction pins
+  function automatic void movable_way(input sf_set_t set, input way_vec_t pinned,
+                                      output logic found, output way_t way);
+    found = 1'b0;
+    way   = '0;
+    for (int w = SF_WAYS - 1; w >= 0; w--) begin
+      if (poisoned_of(set[w]) && !pinned[w]) begin
+        found = 1'b1;
+        way   = way_t'(w);
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -354,7 +423,8 @@ module tb_cghn_sf;
     owner_bit     = bit_of(entry.owner) & others;
     owner_present = hit && owned_of(entry) && holders[entry.owner];
 
-    if (!hit) entry_class = CLASS_INV;
+    if (lost_index(op.line) >= 0) entry_class = CLASS_POISONED;
+    else if (!hit) entry_class = CLASS_INV;
     else if (poisoned_of(entry)) entry_class = CLASS_POISONED;
     else if (entry.state == SF_SC) entry_class = CLASS_SC;
     else if (entry.owner == requester)
@@ -362,6 +432,7 @@ module tb_cghn_sf;
     else entry_class = (entry.state == SF_UQ) ? CLASS_UQ_OTHER : CLASS_OW_OTHER;
 
     cell_count[op.req_op][entry_class]++;
+    if (lost_index(op.line) >= 0) lost_hit_count++;
 
     // Stale bits and UQ(R) make a read or upgrade see the INV column.
     if (entry_class == CLASS_UQ_OWN && op.req_op inside {REQ_READ_SHARED, REQ_READ_UNIQUE,
@@ -595,13 +666,37 @@ module tb_cghn_sf;
       logic        set_full;
       int unsigned tier;
       logic        internal_ok;
+      logic        move_found;
+      way_t        move_way;
+      logic        pinned_poisoned;
       choose_victim(set, age, pinned, found, victim, set_full, tier);
+      movable_way(set, pinned, move_found, move_way);
+      pinned_poisoned = 1'b0;
+      for (int w = 0; w < SF_WAYS; w++) begin
+        if (pinned[w] && poisoned_of(set[w])) pinned_poisoned = 1'b1;
+      end
       tier_count[tier]++;
       way = victim;
       internal_ok = int_valid && (holders_of(set[victim]) & ~quota_ok) == '0;
-      if (!found) begin
-        dec.result = set_full ? DEC_ERROR : DEC_PARK;
-        dec.err    = set_full ? ERR_SET_FULL : ERR_NONE;
+      if (!found && move_found && lost_count() < LOST_ENTRIES) begin
+        // A poisoned way moves into the lost-line table and is taken.
+        way = move_way;
+        internal_ok = int_valid && (holders_of(set[move_way]) & ~quota_ok) == '0;
+        if (holders_of(set[move_way]) != '0 && !internal_ok) begin
+          dec.result = DEC_PARK;
+        end else begin
+          install = 1'b1;
+          result.moved = 1'b1;
+          result.moved_line = '{
+              line: {set[move_way].tag, line_set(op.line)},
+              owner: set[move_way].owner
+          };
+          result.backinv_valid = holders_of(set[move_way]) != '0;
+        end
+      end else if (!found) begin
+        if (move_found) lost_full_count++;
+        dec.result = (set_full && !pinned_poisoned) ? DEC_ERROR : DEC_PARK;
+        dec.err    = (set_full && !pinned_poisoned) ? ERR_SET_FULL : ERR_NONE;
       end else if (owned_of(set[victim])) begin
         dec.result = DEC_PARK;
         result.backinv_valid = internal_ok;
@@ -615,14 +710,14 @@ module tb_cghn_sf;
       end
       if (result.backinv_valid) begin
         result.backinv.trk_idx = int_idx;
-        result.backinv.line    = {set[victim].tag, line_set(op.line)};
+        result.backinv.line    = {set[way].tag, line_set(op.line)};
         result.backinv.set     = line_set(op.line);
-        result.backinv.way     = victim;
-        result.backinv.holders = holders_of(set[victim]);
-        result.backinv.state   = set[victim].state;
-        result.backinv.owner   = set[victim].owner;
+        result.backinv.way     = way;
+        result.backinv.holders = holders_of(set[way]);
+        result.backinv.state   = result.moved ? SF_SC : set[way].state;
+        result.backinv.owner   = set[way].owner;
       end
-      if (install || result.backinv_valid) begin
+      if ((install || result.backinv_valid) && !result.moved) begin
         model_round = victim + way_t'(1);
       end
     end
@@ -658,6 +753,15 @@ module tb_cghn_sf;
     end
     result.dec          = dec;
     result.mem_rd_valid = dec.result == DEC_GO && dec.mem_read;
+
+    // Table writes of the lookup
+    if (dec.result == DEC_GO && result.moved) begin
+      lost_insert(result.moved_line);
+      lookup_move_count++;
+    end
+    if (dec.result == DEC_GO && op.req_op == REQ_MAKE_INVALID && lost_index(op.line) >= 0) begin
+      lost_valid[lost_index(op.line)] = 1'b0;
+    end
   endfunction
 
   // ==========================================================================
@@ -729,9 +833,12 @@ module tb_cghn_sf;
 
   function automatic void model_probe(input sf_op_t op, input way_vec_t pinned, input logic claimed,
                                       input logic int_valid, input trk_t int_idx,
-                                      input cl_vec_t quota_ok, input sf_set_t set,
+                                      input cl_vec_t quota_ok, inout sf_set_t set,
                                       inout way_vec_t age, output expect_t result);
     cl_vec_t all_holders;
+    logic    move_found;
+    way_t    move_way;
+    cl_vec_t move_holders;
     result = blank_expect();
     all_holders = '0;
     result.scrub.trk_idx = int_idx;
@@ -745,9 +852,33 @@ module tb_cghn_sf;
       result.scrub.holders[w] = query ? holders_of(set[w]) : '0;
       if (query) all_holders = all_holders | holders_of(set[w]);
     end
-    result.scrub_valid = int_valid && !claimed && (all_holders & ~quota_ok) == '0;
-    result.deferred    = !result.scrub_valid;
-    age                = '0;
+    movable_way(set, pinned, move_found, move_way);
+    move_holders = holders_of(set[move_way]);
+    result.moved = !claimed && move_found && lost_count() < LOST_ENTRIES - LOST_RESERVE &&
+        (move_holders == '0 || (int_valid && (move_holders & ~quota_ok) == '0));
+    result.scrub_valid = int_valid && !claimed && !(result.moved && move_holders != '0) &&
+        (all_holders & ~quota_ok) == '0;
+    result.deferred = !result.scrub_valid;
+    if (result.moved) begin
+      result.moved_line = '{
+          line: {set[move_way].tag, line_set(op.line)},
+          owner: set[move_way].owner
+      };
+      if (move_holders != '0) begin
+        result.backinv_valid   = 1'b1;
+        result.backinv.trk_idx = int_idx;
+        result.backinv.line    = result.moved_line.line;
+        result.backinv.set     = line_set(op.line);
+        result.backinv.way     = move_way;
+        result.backinv.holders = move_holders;
+        result.backinv.state   = SF_SC;
+        result.backinv.owner   = set[move_way].owner;
+      end
+      set[move_way] = '0;
+      lost_insert(result.moved_line);
+      probe_move_count++;
+    end
+    age = '0;
   endfunction
 
   // ==========================================================================
@@ -878,6 +1009,9 @@ module tb_cghn_sf;
     way_vec_t age_value;
     history_t record;
 
+    if (int'(sf_reg_lost_status.count) != lost_count())
+      fail($sformatf(
+           "lost-line table holds %0d, expected %0d", sf_reg_lost_status.count, lost_count()));
     if (pipe.size() == 0 || pipe[0].issue_cycle + 2 != cycle) begin
       if (sf_trk_dec_valid || sf_trk_backinv_valid || sf_scr_scrub_valid || sf_scr_deferred ||
           sf_fen_walk_ack || sf_mem_rd_valid)
@@ -943,9 +1077,10 @@ module tb_cghn_sf;
     record.decide_cycle = cycle;
     record.set          = set;
     record.held         = '0;
-    if (want.has_way || want.backinv_valid) record.held = way_vec_t'(1) << want.dec.way;
-    record.victim_claim = want.backinv_valid;
-    record.victim_line  = want.backinv.line;
+    if (item.op.kind == OP_LOOKUP && (want.has_way || want.backinv_valid))
+      record.held = way_vec_t'(1) << want.dec.way;
+    record.victim_claim = want.backinv_valid || want.moved;
+    record.victim_line  = want.moved ? want.moved_line.line : want.backinv.line;
     record.set_claim    = want.scrub_valid;
     history.push_back(record);
     while (history.size() > 4) void'(history.pop_front());
@@ -1210,8 +1345,33 @@ module tb_cghn_sf;
     trk_sf_int_idx = trk_t'($urandom());
     trk_sf_int_quota_ok = ($urandom_range(0, 7) == 0) ?
         ~bit_of(cl_t'($urandom_range(0, N_CLUSTERS - 1))) : '1;
+    lost_clear_pick();
     #1;
     decide_step();
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      if (lost_copied[i]) lost_seen[i] = 1'b1;
+      if (lost_cleared[i]) begin
+        lost_valid[i] = 1'b0;
+        lost_seen[i]  = 1'b0;
+      end
+    end
+  endtask
+
+  // A register clear of the cycle acts on the table as it was before the
+  // cycle's own move.
+  task automatic lost_clear_pick();
+    int index;
+    reg_sf_lost_clear_valid = tracking && $urandom_range(0, 15) == 0;
+    index = $urandom_range(0, LOST_ENTRIES - 1);
+    reg_sf_lost_clear_line = ($urandom_range(0, 1) == 0 && lost_valid[index]) ?
+        lost_entry[index].line : line_t'($urandom());
+    reg_sf_lost_select = lost_select_t'($urandom_range(0, LOST_ENTRIES - 1));
+    reg_sf_lost_copy = tracking && $urandom_range(0, 3) == 0;
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      lost_cleared[i] = reg_sf_lost_clear_valid && lost_valid[i] && lost_seen[i] &&
+          lost_entry[i].line == reg_sf_lost_clear_line;
+      lost_copied[i] = reg_sf_lost_copy && lost_valid[i] && int'(reg_sf_lost_select) == i;
+    end
   endtask
 
   task automatic idle(input int unsigned cycles);
@@ -1277,8 +1437,11 @@ module tb_cghn_sf;
     fenced_next = bit_of(fenced_cluster);
     lookup(set, tag_t'(100), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_ERROR, ERR_POISON);
     walk(set, bit_of(fenced_cluster), 1'b1);
-    lookup(set, tag_t'(200), healthy, REQ_READ_SHARED, way_vec_t'(1), 1'b1, DEC_ERROR,
-           ERR_SET_FULL);
+    // No victim: the lowest unpinned poisoned way moves into the lost-line
+    // table and the miss takes it.
+    lookup(set, tag_t'(200), healthy, REQ_READ_SHARED, way_vec_t'(1), 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+    lookup(set, tag_t'(101), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_ERROR, ERR_POISON);
     lookup(set, tag_t'(101), healthy, REQ_EVICT, '0, 1'b1, DEC_GO, ERR_NONE);
     lookup(set, tag_t'(101), healthy, REQ_CLEAN_SHARED, '0, 1'b1, DEC_ERROR, ERR_POISON);
     // MakeInvalid clears the poison and frees the way.
@@ -1286,12 +1449,56 @@ module tb_cghn_sf;
     lookup(set, tag_t'(201), healthy, REQ_READ_SHARED, way_vec_t'(1) << 2, 1'b1, DEC_PARK,
            ERR_NONE);
     lookup(set, tag_t'(201), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
-    // A pinned healthy way parks instead of failing.
+    // An owned victim parks behind its back-invalidation.
     lookup(set, tag_t'(202), healthy, REQ_READ_SHARED, way_vec_t'(1) << 2, 1'b1, DEC_PARK,
            ERR_NONE);
+    // MakeInvalid of a lost line takes it out of the table, and the line is
+    // then a plain miss.
+    lookup(set, tag_t'(101), healthy, REQ_MAKE_INVALID, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+    if (lost_index({tag_t'(101), set}) >= 0) fail("MakeInvalid left the lost line in the table");
     idle(3);
     fenced_next = '0;
     walk(set, bit_of(fenced_cluster), 1'b1);
+    idle(3);
+  endtask
+
+  // Fill the lost-line table from fully poisoned sets until a miss gets
+  // error 10, then free one entry.
+  task automatic directed_lost_table();
+    cl_t fenced_cluster;
+    cl_t healthy;
+    int room;
+    set_t sets[LOST_ENTRIES+1];
+    fenced_cluster = cl_t'(N_CLUSTERS - 1);
+    healthy        = '0;
+    room           = LOST_ENTRIES - lost_count();
+    for (int i = 0; i <= room; i++) begin
+      sets[i] = set_t'(SF_SETS - 1 - 2 * i);
+      for (int w = 0; w < SF_WAYS; w++) begin
+        lookup(sets[i], tag_t'(300 + w), fenced_cluster, REQ_READ_UNIQUE, '0, 1'b1, DEC_GO,
+               ERR_NONE);
+      end
+    end
+    idle(3);
+    fenced_next = bit_of(fenced_cluster);
+    idle(1);
+    for (int i = 0; i < room; i++) begin
+      lookup(sets[i], tag_t'(400), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    end
+    idle(3);
+    if (sf_reg_lost_status.count != LOST_COUNT_W'(LOST_ENTRIES) || !sf_reg_lost_status.full)
+      fail("lost-line table not full after one move per set");
+    lookup(sets[room], tag_t'(400), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_ERROR, ERR_SET_FULL);
+    // A pinned poisoned way waits rather than failing.
+    lookup(sets[room], tag_t'(400), healthy, REQ_READ_SHARED, way_vec_t'(1), 1'b1, DEC_PARK,
+           ERR_NONE);
+    lookup(sets[0], tag_t'(300), healthy, REQ_MAKE_INVALID, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+    lookup(sets[room], tag_t'(400), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+    fenced_next = '0;
+    for (int i = 0; i <= room; i++) walk(sets[i], bit_of(fenced_cluster), 1'b1);
     idle(3);
   endtask
 
@@ -1476,6 +1683,21 @@ module tb_cghn_sf;
     fen_all_fenced = '0;
     fenced_next = '0;
     tracking = 1'b0;
+    reg_sf_lost_clear_valid = 1'b0;
+    reg_sf_lost_clear_line = '0;
+    reg_sf_lost_select = '0;
+    reg_sf_lost_copy = 1'b0;
+    lookup_move_count = 0;
+    probe_move_count = 0;
+    lost_hit_count = 0;
+    lost_full_count = 0;
+    for (int i = 0; i < LOST_ENTRIES; i++) begin
+      lost_valid[i]   = 1'b0;
+      lost_entry[i]   = '0;
+      lost_cleared[i] = 1'b0;
+      lost_seen[i]    = 1'b0;
+      lost_copied[i]  = 1'b0;
+    end
 
     // Init walk: no bank is ready for exactly ROWS cycles.
     rst_n = 1'b0;
@@ -1490,6 +1712,7 @@ module tb_cghn_sf;
 
     directed_bypass_and_victims();
     directed_all_poisoned();
+    directed_lost_table();
     directed_owned_lines();
     directed_table_sweep();
 
@@ -1533,12 +1756,20 @@ module tb_cghn_sf;
     end
     if (backinv_count == 0 || scrub_count == 0 || deferred_count == 0 || update_poison_count == 0)
       missing = 1'b1;
+    if (lookup_move_count == 0 || probe_move_count == 0 || lost_hit_count == 0 ||
+        lost_full_count == 0) begin
+      $display("tb_cghn_sf: lost-line moves %0d by lookups, %0d by probes, %0d hits, %0d full",
+               lookup_move_count, probe_move_count, lost_hit_count, lost_full_count);
+      missing = 1'b1;
+    end
     if (missing) fail("coverage goals missed");
 
     $display("tb_cghn_sf: %0d ops, %0d back-invalidations, %0d scrubs, %0d deferred", issued,
              backinv_count, scrub_count, deferred_count);
     $display("tb_cghn_sf: results go %0d error %0d park %0d retry %0d", result_count[DEC_GO],
              result_count[DEC_ERROR], result_count[DEC_PARK], result_count[DEC_RETRY]);
+    $display("tb_cghn_sf: lost-line moves %0d by lookups, %0d by probes, %0d hits",
+             lookup_move_count, probe_move_count, lost_hit_count);
     $display("tb_cghn_sf: victim tiers %0d %0d %0d %0d %0d none %0d", tier_count[0], tier_count[1],
              tier_count[2], tier_count[3], tier_count[4], tier_count[5]);
     if (errors == 0) begin
