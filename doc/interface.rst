@@ -16,10 +16,14 @@ the clusters that hold it, returns data and completions, and reads and writes
 memory through one 256-bit AXI4 master. It caches no data of its own. Four
 instances sit side by side, and the instance number comes from a strap.
 
-The snoop filter is inclusive of the cluster caches. Every line that a
-cluster holds has an entry with the cluster's presence bit set, but a bit may
-stay set after the cluster has silently dropped a clean line (a stale bit).
-A background scrubber and the snoop responses clear stale bits.
+The snoop filter holds tags, states and presence vectors but no line data,
+and it is independent of the system cache behind the AXI4 port, so it is
+called non-inclusive. Toward the cluster caches it is inclusive. It tracks
+every line that a cluster caches, and an entry that is replaced is
+back-invalidated in every cluster that holds it. Every line that
+a cluster holds has an entry with the cluster's presence bit set, but a bit
+may stay set after the cluster has silently dropped a clean line (a stale
+bit). A background scrubber and the snoop responses clear stale bits.
 
 The block has one clock, ``clk`` (333 MHz), and one active-low asynchronous
 reset, ``rst_n``. Everything in this document is synchronous to ``clk``.
