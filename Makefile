@@ -13,8 +13,8 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 
 include tools/tools.mk
 
-.PHONY: help ci lint lint-parts test test-unit test-top coverage formal elab \
-        elab-parts synth pnr model measure coverage-report mutants mutants-ci tools-check clean FORCE
+.PHONY: help ci lint test test-unit test-top coverage formal elab \
+        synth pnr model measure coverage-report mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -58,16 +58,6 @@ list_missing = $(strip $(shell $(FLIST_MISSING) $1))
 
 # Files of a build and of the simulation list that are missing
 build_missing = $(call list_missing,$(LIST_$1) $(SIM_LIST))
-
-# Builds that lack a list or a file
-ifneq ($(filter ci lint elab,$(MAKECMDGOALS)),)
-INCOMPLETE := $(strip $(foreach build,$(BUILDS),\
-                $(if $(call build_missing,$(build)),$(build))))
-endif
-
-# What exists before the top does
-PARTS        := $(wildcard rtl/cghn_pkg.sv rtl/prim/*.sv)
-PART_MODELS  := $(wildcard rtl/macro/*.sv)
 
 # ============================================================================
 # Help
@@ -164,7 +154,7 @@ LOG_LINES    := 40
 
 .PHONY: $(LINT_TARGETS)
 
-lint: $(if $(INCOMPLETE),lint-parts) $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
 	@echo "lint: every build is clean"
 
 $(LINT_TARGETS): lint-%:
@@ -188,24 +178,6 @@ $(LINT_TARGETS): lint-%:
 	  echo "lint $*: FAILED, logs in $(LINT_DIR)/$*.*.log"; \
 	  exit 1; \
 	fi
-
-# Without a complete build, lint the package, primitives and macro models.
-lint-parts:
-	@mkdir -p $(LINT_DIR)
-	@status=0; \
-	$(VERILATOR) $(VL_LINT_FLAGS) -Wno-MULTITOP $(PARTS) $(PART_MODELS) \
-	  > $(LINT_DIR)/parts.verilator.log 2>&1 || status=1; \
-	$(SLANG) $(SLANG_FLAGS) $(PARTS) $(PART_MODELS) \
-	  > $(LINT_DIR)/parts.slang.log 2>&1 || status=1; \
-	head -n $(LOG_LINES) $(LINT_DIR)/parts.verilator.log; \
-	head -n $(LOG_LINES) $(LINT_DIR)/parts.slang.log; \
-	if [ $$status -eq 0 ]; then \
-	  echo "lint parts: clean ($(words $(PARTS) $(PART_MODELS)) files)"; \
-	else \
-	  echo "lint parts: FAILED"; \
-	fi; \
-	echo "lint: $(TOP) cannot be linted in builds: $(INCOMPLETE)"; \
-	exit 1
 
 # ============================================================================
 # Tests
@@ -529,7 +501,7 @@ ELAB_TARGETS := $(BUILDS:%=elab-%)
 
 .PHONY: $(ELAB_TARGETS)
 
-elab: $(if $(INCOMPLETE),elab-parts) $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
 	@echo "elab: every build is clean"
 
 $(ELAB_TARGETS): elab-%:
@@ -547,21 +519,6 @@ $(ELAB_TARGETS): elab-%:
 	  echo "elab $*: FAILED, log in $(ELAB_DIR)/$*.log"; \
 	  exit 1; \
 	fi
-
-# Without a complete build, check each primitive as its own top.
-elab-parts:
-	@mkdir -p $(ELAB_DIR)
-	@for part in $(notdir $(basename $(filter rtl/prim/%,$(PARTS)))); do \
-	  if $(call SYN_LINT,$$part,$(PARTS) $(MACRO_STUBS),$(MACROS)) \
-	      > $(ELAB_DIR)/$$part.log 2>&1; then \
-	    echo "elab $$part: clean"; \
-	  else \
-	    head -n $(LOG_LINES) $(ELAB_DIR)/$$part.log; \
-	    echo "elab $$part: FAILED"; \
-	  fi; \
-	done
-	@echo "elab: $(TOP) cannot be checked in builds: $(INCOMPLETE)"
-	@exit 1
 
 # ============================================================================
 # Synthesis
