@@ -218,12 +218,29 @@ module cghn_top
   assign sf_trk_scrub       = sf_scr_scrub;
 
   // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  logic sync_all_rst_n;
+  logic regs_apb_pready;
+
+  cghn_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(sync_all_rst_n)
+  );
+
+  // The register block is in reset until the synchronized release, so the APB
+  // port holds pready low until then and takes no transfer.
+  assign hn_apb_pready = regs_apb_pready && sync_all_rst_n;
+
+  // ==========================================================================
   // Units
   // ==========================================================================
 
   cghn_ingress u_ingress (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .soc_hn_instance (soc_hn_instance),
       .cl_hn_req_valid (cl_hn_req_valid),
       .cl_hn_req_flit (cl_hn_req_flit),
@@ -264,7 +281,7 @@ module cghn_top
 
   cghn_tracker u_tracker (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .ing_trk_req_valid (ing_trk_req_valid),
       .ing_trk_req (ing_trk_req),
       .trk_ing_req_ready (trk_ing_req_ready),
@@ -333,7 +350,7 @@ module cghn_top
 
   cghn_sf u_sf (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .sf_all_init_done (sf_all_init_done),
       .sf_trk_bank_ready (sf_trk_bank_ready),
       .trk_sf_op_valid (trk_sf_op_valid),
@@ -359,7 +376,7 @@ module cghn_top
 
   cghn_snoop u_snoop (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .soc_hn_instance (soc_hn_instance),
       .trk_snp_req_valid (trk_snp_req_valid),
       .trk_snp_req (trk_snp_req),
@@ -388,7 +405,7 @@ module cghn_top
 
   cghn_scrub u_scrub (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .reg_scr_enable (reg_scr_enable),
       .reg_scr_interval (reg_scr_interval),
       .scr_trk_probe_valid (scr_trk_probe_valid),
@@ -413,7 +430,7 @@ module cghn_top
 
   cghn_mem u_mem (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .soc_hn_instance (soc_hn_instance),
       .sf_mem_chk_line (sf_mem_chk_line),
       .mem_sf_wr_hit (mem_sf_wr_hit),
@@ -479,7 +496,7 @@ module cghn_top
 
   cghn_dbuf u_dbuf (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .ing_dbuf_wr_valid (ing_dbuf_wr_valid),
       .ing_dbuf_wr (ing_dbuf_wr),
       .dbuf_ing_wr_ready (dbuf_ing_wr_ready),
@@ -500,7 +517,7 @@ module cghn_top
 
   cghn_rsp u_rsp (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .trk_rsp_req_valid (trk_rsp_req_valid),
       .trk_rsp_req (trk_rsp_req),
       .rsp_trk_req_ready (rsp_trk_req_ready),
@@ -532,7 +549,7 @@ module cghn_top
 
   cghn_fence u_fence (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .cl_hn_coh_req (cl_hn_coh_req),
       .hn_cl_coh_ack (hn_cl_coh_ack),
       .sf_all_init_done (sf_all_init_done),
@@ -576,14 +593,14 @@ module cghn_top
 
   cghn_regs u_regs (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .apb_hn_psel (apb_hn_psel),
       .apb_hn_penable (apb_hn_penable),
       .apb_hn_pwrite (apb_hn_pwrite),
       .apb_hn_paddr (apb_hn_paddr),
       .apb_hn_pwdata (apb_hn_pwdata),
       .hn_apb_prdata (hn_apb_prdata),
-      .hn_apb_pready (hn_apb_pready),
+      .hn_apb_pready (regs_apb_pready),
       .hn_apb_pslverr (hn_apb_pslverr),
       .hn_soc_irq (hn_soc_irq),
       .soc_hn_instance (soc_hn_instance),
