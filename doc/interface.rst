@@ -563,18 +563,39 @@ so that requests of the old session have left the home's buffers. The cluster ma
 responses to snoops, CompAck and write data of transactions it started
 before.
 
-A block reset clears every state of the block. After reset the snoop filter
-walks every set to INV, which takes SF_SETS/4 cycles (512 at the default).
-No cluster gets ``coh_ack`` or a credit before the walk ends, so no cluster
-port accepts a transfer while the logic behind it is initializing. A cluster
-may have kept its cache through a reset of the block, so after reset every
-cluster is treated as fenced until its ``coh_req`` has been seen low. A
-cluster whose ``coh_req`` stayed high through the reset therefore gets no
-``coh_ack`` until it drops ``coh_req`` and joins again with an empty cache.
-The APB port works from the first cycle after reset, and the AXI master
-issues nothing until a cluster request needs it. Every AXI transfer
-outstanding at reset is abandoned, so the memory system must be reset with
-the block.
+A block reset clears every state of the block. ``rst_n`` is asserted
+asynchronously, and its release is synchronized to ``clk`` by two register
+stages, so the logic leaves reset two cycles after ``rst_n`` rises. The cycles
+below are counted from cycle 0, the first cycle in which ``rst_n`` is high,
+which ends at the first rising edge of ``clk`` that samples it high. From cycle
+2 the snoop filter walks every set to INV, which takes SF_SETS/4 cycles (512 at
+the default), and no cluster gets ``coh_ack`` or a credit before the walk ends.
+No port therefore accepts a transfer while the logic behind it is in reset or
+initializing.
+
+A cluster may have kept its cache through a reset of the block, so after reset
+every cluster is treated as fenced until its ``coh_req`` has been seen low in
+cycle 2 or later. A cluster whose ``coh_req`` stayed high through the reset
+therefore gets no ``coh_ack`` until it drops ``coh_req`` and joins again with
+an empty cache.
+
+The earliest transfer on each port after reset is given in the table below. The
+cluster figures hold for a cluster whose ``coh_req`` is low in cycle 2 and high
+by cycle SF_SETS/4 + 2.
+
+===============================  =====================  =========  ============================
+Event                            First cycle            Default    Note
+===============================  =====================  =========  ============================
+``hn_apb_pready`` high           2                      2          low in cycles 0 and 1
+First APB access phase to end    2                      2          setup phase in cycle 1
+``hn_cl_coh_ack`` high           SF_SETS/4 + 3          515
+First upstream credit pulse      SF_SETS/4 + 4          516        REQ, SRSP and WDAT together
+===============================  =====================  =========  ============================
+
+An APB transfer whose access phase starts before cycle 2 waits with
+``hn_apb_pready`` low until cycle 2. The AXI master issues nothing until a
+cluster request needs it. Every AXI transfer outstanding at reset is abandoned,
+so the memory system must be reset with the block.
 
 11 Ordering and collisions
 ==========================
