@@ -20,6 +20,7 @@ prep
 [file files.f]
 cghn_pkg.sv
 cghn_fifo.sv
+cghn_first_one.sv
 cghn_rr_arb.sv
 cghn_fen_coh.sv
 cghn_fen_walk.sv
@@ -30,6 +31,7 @@ cghn_fence.sv
 [files]
 ../rtl/cghn_pkg.sv
 ../rtl/prim/cghn_fifo.sv
+../rtl/prim/cghn_first_one.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/cghn_fen_coh.sv
 ../rtl/cghn_fen_walk.sv

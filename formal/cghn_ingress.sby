@@ -19,6 +19,7 @@ prep
 cghn_pkg.sv
 cghn_fifo.sv
 cghn_credit.sv
+cghn_first_one.sv
 cghn_rr_arb.sv
 cghn_ing_credit.sv
 cghn_ing_idtable.sv
@@ -34,6 +35,7 @@ cghn_ingress.sv
 ../rtl/cghn_pkg.sv
 ../rtl/prim/cghn_fifo.sv
 ../rtl/prim/cghn_credit.sv
+../rtl/prim/cghn_first_one.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/cghn_ing_credit.sv
 ../rtl/cghn_ing_idtable.sv

@@ -27,6 +27,7 @@ opt_clean
 [file files.f]
 cghn_pkg.sv
 cghn_fifo.sv
+cghn_first_one.sv
 cghn_rr_arb.sv
 cghn_mem_match.sv
 cghn_mem_wtab.sv
@@ -41,6 +42,7 @@ cghn_mem.sv
 [files]
 ../rtl/cghn_pkg.sv
 ../rtl/prim/cghn_fifo.sv
+../rtl/prim/cghn_first_one.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/cghn_mem_match.sv
 ../rtl/cghn_mem_wtab.sv

@@ -29,6 +29,7 @@ opt_clean
 cghn_pkg.sv
 cghn_trk_pkg.sv
 cghn_fifo.sv
+cghn_first_one.sv
 cghn_rr_arb.sv
 cghn_trk_stage.sv
 cghn_trk_admit.sv
@@ -39,6 +40,7 @@ cghn_tracker.sv
 ../rtl/cghn_pkg.sv
 ../rtl/cghn_trk_pkg.sv
 ../rtl/prim/cghn_fifo.sv
+../rtl/prim/cghn_first_one.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/cghn_trk_stage.sv
 ../rtl/cghn_trk_admit.sv

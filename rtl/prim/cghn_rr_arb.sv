@@ -13,12 +13,17 @@ module cghn_rr_arb #(
     output logic [$clog2(N)-1:0] arb_gnt_index
 );
 
-  localparam int unsigned INDEX_WIDTH = $clog2(N);
-
-  logic [N-1:0] priority_mask_q;
-  logic [N-1:0] masked_req;
-  logic [N-1:0] masked_gnt;
-  logic [N-1:0] unmasked_gnt;
+  logic [        N-1:0] priority_mask_q;
+  logic [        N-1:0] masked_req;
+  logic                 masked_found;
+  logic [        N-1:0] masked_gnt;
+  logic [$clog2(N)-1:0] masked_index;
+  logic [        N-1:0] unmasked_gnt;
+  logic [$clog2(N)-1:0] unmasked_index;
+  // A grant exists whenever a request does
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                 unmasked_found;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if (N < 2) begin : g_size_check
     $error("cghn_rr_arb needs N of at least 2");
@@ -29,19 +34,28 @@ module cghn_rr_arb #(
   // ==========================================================================
 
   // Lowest requester at or above the pointer, else lowest requester
-  assign masked_req   = arb_req & priority_mask_q;
-  assign masked_gnt   = masked_req & (~masked_req + {{(N-1){1'b0}}, 1'b1});
-  assign unmasked_gnt = arb_req & (~arb_req + {{(N-1){1'b0}}, 1'b1});
-  assign arb_gnt      = (masked_req != '0) ? masked_gnt : unmasked_gnt;
+  assign masked_req = arb_req & priority_mask_q;
 
-  always_comb begin
-    arb_gnt_index = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (arb_gnt[i]) begin
-        arb_gnt_index = arb_gnt_index | INDEX_WIDTH'(i);
-      end
-    end
-  end
+  cghn_first_one #(
+      .N(N)
+  ) u_masked (
+      .first_vector(masked_req),
+      .first_found (masked_found),
+      .first_onehot(masked_gnt),
+      .first_index (masked_index)
+  );
+
+  cghn_first_one #(
+      .N(N)
+  ) u_unmasked (
+      .first_vector(arb_req),
+      .first_found (unmasked_found),
+      .first_onehot(unmasked_gnt),
+      .first_index (unmasked_index)
+  );
+
+  assign arb_gnt       = masked_found ? masked_gnt : unmasked_gnt;
+  assign arb_gnt_index = masked_found ? masked_index : unmasked_index;
 
   // ==========================================================================
   // Pointer
