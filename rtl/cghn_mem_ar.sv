@@ -77,7 +77,11 @@ module cghn_mem_ar
   park_vec_t                            park_ready;
   park_vec_t                            park_pick;
   park_id_t                             park_pick_id;
-  park_id_t                             park_free_id;
+  park_vec_t                            park_free_vec;
+  // Only the one-hot pick is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)park_id_t                             park_free_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 park_has_free;
   logic                                 park_alloc;
   park_vec_t                            park_alloc_vec;
@@ -208,18 +212,17 @@ module cghn_mem_ar
   end
 
   // Lowest free slot
-  always_comb begin
-    park_free_id = '0;
-    for (int i = PARK_DEPTH - 1; i >= 0; i--) begin
-      if (!park_valid_q[i]) begin
-        park_free_id = park_id_t'(i);
-      end
-    end
-  end
+  cghn_first_one #(
+      .N(PARK_DEPTH)
+  ) u_park_free (
+      .first_vector(~park_valid_q),
+      .first_found (park_has_free),
+      .first_onehot(park_free_vec),
+      .first_index (park_free_id)
+  );
 
-  assign park_has_free   = !(&park_valid_q);
   assign park_alloc      = new_to_park || head_to_park;
-  assign park_alloc_vec  = park_alloc ? park_vec_t'(1) << park_free_id : '0;
+  assign park_alloc_vec  = park_alloc ? park_free_vec : '0;
   assign park_alloc_req  = new_to_park ? new_req : queue_head;
   assign park_alloc_wait = (new_to_park ? new_match : head_match) & ~table_free;
 

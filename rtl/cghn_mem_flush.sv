@@ -29,7 +29,11 @@ module cghn_mem_flush
   wr_vec_t         wait_q       [FLUSH_DEPTH];
   logic            error_q      [FLUSH_DEPTH];
   trk_t            trk_q        [FLUSH_DEPTH];
-  flush_id_t       alloc_id;
+  flush_vec_t      free_vec;
+  // Only the one-hot pick is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)flush_id_t       alloc_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   flush_vec_t      alloc_vec;
   logic            alloc_fire;
   wr_vec_t         alloc_match;
@@ -46,18 +50,17 @@ module cghn_mem_flush
   // ==========================================================================
 
   // Lowest free slot
-  always_comb begin
-    alloc_id = '0;
-    for (int i = FLUSH_DEPTH - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        alloc_id = flush_id_t'(i);
-      end
-    end
-  end
+  cghn_first_one #(
+      .N(FLUSH_DEPTH)
+  ) u_free (
+      .first_vector(~valid_q),
+      .first_found (mem_trk_flush_ready),
+      .first_onehot(free_vec),
+      .first_index (alloc_id)
+  );
 
-  assign mem_trk_flush_ready = !(&valid_q);
-  assign alloc_fire          = trk_mem_flush_valid && mem_trk_flush_ready;
-  assign alloc_vec           = alloc_fire ? flush_vec_t'(1) << alloc_id : '0;
+  assign alloc_fire = trk_mem_flush_valid && mem_trk_flush_ready;
+  assign alloc_vec  = alloc_fire ? free_vec : '0;
 
   cghn_mem_match u_alloc_match (
       .match_line (trk_mem_flush.line),

@@ -29,7 +29,11 @@ module cghn_mem_wtab
   wr_vec_t wait_q      [WR_TABLE_DEPTH];
   line_t   line_q      [WR_TABLE_DEPTH];
   trk_t    trk_q       [WR_TABLE_DEPTH];
-  wr_id_t  alloc_id;
+  wr_vec_t free_vec;
+  // Only the one-hot pick is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)wr_id_t  alloc_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   wr_vec_t alloc_vec;
   wr_vec_t alloc_match;
   wr_vec_t alloc_wait;
@@ -41,20 +45,19 @@ module cghn_mem_wtab
   // ==========================================================================
 
   // Lowest free entry
-  always_comb begin
-    alloc_id = '0;
-    for (int i = WR_TABLE_DEPTH - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        alloc_id = wr_id_t'(i);
-      end
-    end
-  end
+  cghn_first_one #(
+      .N(WR_TABLE_DEPTH)
+  ) u_free (
+      .first_vector(~valid_q),
+      .first_found (mem_trk_wr_ready),
+      .first_onehot(free_vec),
+      .first_index (alloc_id)
+  );
 
-  assign mem_trk_wr_ready = !(&valid_q);
-  assign alloc_fire       = trk_mem_wr_valid && mem_trk_wr_ready;
-  assign alloc_vec        = alloc_fire ? wr_vec_t'(1) << alloc_id : '0;
-  assign table_free       = b_free_valid ? wr_vec_t'(1) << b_free_id : '0;
-  assign take_vec         = aw_take_valid ? wr_vec_t'(1) << aw_take_id : '0;
+  assign alloc_fire = trk_mem_wr_valid && mem_trk_wr_ready;
+  assign alloc_vec  = alloc_fire ? free_vec : '0;
+  assign table_free = b_free_valid ? wr_vec_t'(1) << b_free_id : '0;
+  assign take_vec   = aw_take_valid ? wr_vec_t'(1) << aw_take_id : '0;
 
   // A new write waits for every older write to its line. An older write
   // whose response arrives in this cycle is already done.
