@@ -56,6 +56,10 @@ module cghn_fen_synd
   cl_vec_t               timeout_pending_q;
   cl_vec_t               log_pending;
   cl_vec_t               fence_pick;
+  // The slot takes its valid from the pending flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                  fence_found;
+  /* verilator lint_on UNUSEDSIGNAL */
   cl_t                   fence_cluster;
   logic                  log_timeout;
 
@@ -88,16 +92,15 @@ module cghn_fen_synd
 
   assign log_timeout = timeout_pending_q != '0;
   assign log_pending = log_timeout ? timeout_pending_q : fence_pending_q;
-  assign fence_pick  = log_pending & (~log_pending + {{(N_CLUSTERS - 1) {1'b0}}, 1'b1});
 
-  always_comb begin
-    fence_cluster = '0;
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      if (fence_pick[c]) begin
-        fence_cluster = cl_t'(c);
-      end
-    end
-  end
+  cghn_first_one #(
+      .N(N_CLUSTERS)
+  ) u_fence_pick (
+      .first_vector(log_pending),
+      .first_found (fence_found),
+      .first_onehot(fence_pick),
+      .first_index (fence_cluster)
+  );
 
   // ==========================================================================
   // Source slots
