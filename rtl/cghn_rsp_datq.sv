@@ -36,8 +36,6 @@ module cghn_rsp_datq
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned CREDIT_COUNT_W = $clog2(DN_CREDIT_MAX + 1);
-  localparam logic [CREDIT_COUNT_W-1:0] CREDIT_FULL = CREDIT_COUNT_W'(DN_CREDIT_MAX);
   localparam beat_t LAST_BEAT = beat_t'(BEATS - 1);
 
   typedef struct packed {
@@ -56,19 +54,18 @@ module cghn_rsp_datq
     logic   final_resp;
   } beat_header_t;
 
-  logic                              head_valid;
-  dat_entry_t                        head;
-  logic                              head_pop;
-  beat_t                             beat_q;
-  logic                              read_s0;
-  logic                              drop_s0;
-  beat_header_t                      header_s1;
-  dat_flit_t                         flit_s1;
-  logic                              credit_avail;
-  logic         [CREDIT_COUNT_W-1:0] credit_count;
+  logic                       head_valid;
+  dat_entry_t                 head;
+  logic                       head_pop;
+  beat_t                      beat_q;
+  logic                       read_s0;
+  logic                       drop_s0;
+  beat_header_t               header_s1;
+  dat_flit_t                  flit_s1;
+  logic                       credit_avail;
   // Occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic         [       COUNT_W-1:0] count;
+  (* unused *)logic         [COUNT_W-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -191,15 +188,14 @@ module cghn_rsp_datq
   // Credits and timeout
   // ==========================================================================
 
-  cghn_credit #(
+  cghn_credit_sat #(
       .MAX(DN_CREDIT_MAX)
   ) u_credit (
       .clk          (clk),
       .rst_n        (rst_n),
       .credit_clear (!fen_rsp_active || fen_rsp_join),
-      .credit_return(cl_hn_dat_credit && (read_s0 || (credit_count != CREDIT_FULL))),
+      .credit_return(cl_hn_dat_credit),
       .credit_take  (read_s0),
-      .credit_count (credit_count),
       .credit_avail (credit_avail)
   );
 

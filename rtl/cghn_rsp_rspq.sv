@@ -38,8 +38,6 @@ module cghn_rsp_rspq
 
   localparam int unsigned TRK_COUNT_W = $clog2(TRK_QUEUE_DEPTH + 1);
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
-  localparam int unsigned CREDIT_COUNT_W = $clog2(DN_CREDIT_MAX + 1);
-  localparam logic [CREDIT_COUNT_W-1:0] CREDIT_FULL = CREDIT_COUNT_W'(DN_CREDIT_MAX);
 
   typedef struct packed {
     resp_kind_e kind;
@@ -56,24 +54,23 @@ module cghn_rsp_rspq
     err_e  err;
   } err_entry_t;
 
-  logic                            trk_head_valid;
-  trk_entry_t                      trk_head;
-  logic                            trk_pop;
-  logic                            err_head_valid;
-  err_entry_t                      err_head;
-  logic                            err_pop;
-  logic                            pick_err_s0;
-  logic                            head_valid_s0;
-  logic                            send_s0;
-  logic                            drop_s0;
-  logic                            prefer_err_q;
-  rsp_flit_t                       flit_s0;
-  logic                            credit_avail;
-  logic       [CREDIT_COUNT_W-1:0] credit_count;
+  logic                         trk_head_valid;
+  trk_entry_t                   trk_head;
+  logic                         trk_pop;
+  logic                         err_head_valid;
+  err_entry_t                   err_head;
+  logic                         err_pop;
+  logic                         pick_err_s0;
+  logic                         head_valid_s0;
+  logic                         send_s0;
+  logic                         drop_s0;
+  logic                         prefer_err_q;
+  rsp_flit_t                    flit_s0;
+  logic                         credit_avail;
   // Occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic       [   TRK_COUNT_W-1:0] trk_count;
-  (* unused *)logic       [   ERR_COUNT_W-1:0] err_count;
+  (* unused *)logic       [TRK_COUNT_W-1:0] trk_count;
+  (* unused *)logic       [ERR_COUNT_W-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -215,16 +212,14 @@ module cghn_rsp_rspq
   // Credits and timeout
   // ==========================================================================
 
-  // Credits beyond the counter's range are ignored rather than wrapped
-  cghn_credit #(
+  cghn_credit_sat #(
       .MAX(DN_CREDIT_MAX)
   ) u_credit (
       .clk          (clk),
       .rst_n        (rst_n),
       .credit_clear (!fen_rsp_active || fen_rsp_join),
-      .credit_return(cl_hn_rsp_credit && (send_s0 || (credit_count != CREDIT_FULL))),
+      .credit_return(cl_hn_rsp_credit),
       .credit_take  (send_s0),
-      .credit_count (credit_count),
       .credit_avail (credit_avail)
   );
 
