@@ -31,6 +31,10 @@ TOOL_VERSION = $1 --version 2>&1 | head -n 1
 # $(call SIM_RUN,top module,sources and plusargs,seed,cache folder)
 SIM_RUN = $(SIM_EXE) sim --timescale 1ns/1ps --top $1 --seed $3 --cache $4 $2
 
+# Run a netlist with the cells' delays and timing checks left out
+# $(call SIM_NETLIST,top module,sources and plusargs,seed,cache folder)
+SIM_NETLIST = $(call SIM_RUN,$1,-nospecify $2,$3,$4)
+
 # Elaborate only, to tell a build error from a failing test
 # $(call SIM_ELAB,top module,sources)
 SIM_ELAB = $(SIM_EXE) elab --timescale 1ns/1ps --top $1 $2
