@@ -312,6 +312,8 @@ module tb_cghn_top;
   logic [ENTRY_RAM_COLUMNS*TILE_BITS-1:0] sf_image[SF_SETS];
   bit                                     sf_image_take = 1'b0;
 
+  // A netlist has no hierarchy to read the macros through.
+`ifndef CGHN_GATES
   for (genvar b = 0; b < BANKS; b++) begin : g_sf_bank
     for (genvar r = 0; r < ENTRY_RAM_TILES; r++) begin : g_tile
       for (genvar c = 0; c < ENTRY_RAM_COLUMNS; c++) begin : g_column
@@ -327,6 +329,7 @@ module tb_cghn_top;
       end
     end
   end
+`endif
 
   // ==========================================================================
   // Test steps
