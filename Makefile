@@ -14,7 +14,7 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 include tools/tools.mk
 
 .PHONY: help ci lint test test-unit test-top coverage formal elab \
-        synth pnr model measure coverage-report mutants mutants-ci tools-check clean FORCE
+        synth pnr gates model measure coverage-report mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -74,6 +74,7 @@ help:
 	@echo "make elab          synthesis lint of every shipped build"
 	@echo "make synth         synthesis and timing of the full-size design"
 	@echo "make pnr           place and route"
+	@echo "make gates         netlist of make pnr: reset from X and one test"
 	@echo "make model         protocol models"
 	@echo "make mutants       every row of the mutant table"
 	@echo "make measure       the measured targets, one figure a line"
@@ -635,6 +636,51 @@ pnr:
 	exit $$status
 
 # ============================================================================
+# Netlist simulation
+# ============================================================================
+
+# The netlist that make pnr synthesized runs in the four-state simulator from
+# unknown values: first the reset check of every control output, then one
+# top-level test. The wrapper gives the netlist the ports of the RTL.
+GATES_DIR      := build/gates
+GATES_NETLIST  := $(PNR_SYNTH)/netlist.v
+GATES_CELLS    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_TEST     := smoke_read_miss
+GATES_SEED     := 1
+GATES_SOURCES   = $(shell grep -h '^+define+' $(PNR_LIST)) +define+CGHN_GATES \
+                  rtl/cghn_pkg.sv -f rtl/macro/macro_sim.f \
+                  $(sort $(wildcard $(GATES_CELLS)/asap7sc7p5t_*_RVT_*.v)) \
+                  $(GATES_DIR)/netlist.v dv/gates/cghn_top_gates.sv
+
+gates:
+	@test -s $(GATES_NETLIST) \
+	  || { echo "gates: FAILED, no netlist in $(GATES_NETLIST), run make pnr"; exit 1; }
+	@rm -rf $(GATES_DIR)
+	@mkdir -p $(GATES_DIR)
+	@sed 's/^module cghn_top(/module cghn_top_netlist(/' $(GATES_NETLIST) \
+	  > $(GATES_DIR)/netlist.v
+	@grep -v 'rtl/cghn_sim.f' $(TOP_TB_LIST) > $(GATES_DIR)/tb.f
+	@status=0; \
+	if $(call SIM_NETLIST,tb_cghn_gate_reset,$(GATES_SOURCES) \
+	    dv/gates/tb_cghn_gate_reset.sv,$(GATES_SEED),$(GATES_DIR)/cache) \
+	    > $(GATES_DIR)/reset.log 2>&1 && grep -q '^PASS' $(GATES_DIR)/reset.log; then \
+	  echo "gates: control outputs known after reset from X"; \
+	else \
+	  tail -n $(LOG_LINES) $(GATES_DIR)/reset.log; \
+	  echo "gates: reset from X FAILED, log in $(GATES_DIR)/reset.log"; status=1; \
+	fi; \
+	if $(call SIM_NETLIST,$(TOP_TB),$(GATES_SOURCES) -f $(GATES_DIR)/tb.f \
+	    +test=$(GATES_TEST) +seed=$(GATES_SEED),$(GATES_SEED),$(GATES_DIR)/cache) \
+	    > $(GATES_DIR)/$(GATES_TEST).log 2>&1 \
+	    && grep -q '^TEST PASSED' $(GATES_DIR)/$(GATES_TEST).log; then \
+	  echo "gates: $(GATES_TEST) passed on the netlist"; \
+	else \
+	  tail -n $(LOG_LINES) $(GATES_DIR)/$(GATES_TEST).log; \
+	  echo "gates: $(GATES_TEST) FAILED, log in $(GATES_DIR)/$(GATES_TEST).log"; status=1; \
+	fi; \
+	exit $$status
+
+# ============================================================================
 # Models
 # ============================================================================
 
@@ -687,6 +733,6 @@ $(MUTANT_DIR)/%.status: FORCE
 
 clean:
 	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(SYNTH_DIR) $(MUTANT_DIR) \
-	  $(COVERAGE_DIR) $(PNR_DIR)
+	  $(COVERAGE_DIR) $(PNR_DIR) $(GATES_DIR)
 
 FORCE:
