@@ -42,7 +42,11 @@ set_load $port_load [all_outputs]
 # Reset
 # ----------------------------------------------------------------------------
 
-# The reset net gets its buffer tree only at placement, so until then only
-# data pins are timed. The layout removes this exception after floorplan, and
-# recovery and removal at the register reset pins are timed from there.
-set_false_path -from [get_ports rst_n]
+# rst_n reaches only the two stages of the reset synchronizer and is timed
+# there with the port delays above. The synchronized reset then drives every
+# register, and its recovery and removal are timed at their reset pins.
+set reset_release [get_cells u_rst_sync.sync_release_q*]
+
+# The synchronized reset gets its buffer tree only at placement, so until then
+# only data pins are timed. The layout removes this exception after floorplan.
+set_false_path -from $reset_release
