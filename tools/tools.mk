@@ -69,12 +69,14 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) \
 
 LEC_WALL_SECONDS ?= 1500
 
-# Prove a netlist equal to the RTL. The folder holds in/net.v and the stages
-# of its synthesis in in/stages; the check runs inside the folder.
+# Prove a synthesized netlist equal to the RTL. The folder holds in/net.v and
+# the stages of its synthesis in in/stages; the check runs inside the folder.
+# An x of the RTL, such as a read past the end of an array, may be any value
+# in the netlist, so the reference's x is taken as a don't-care.
 # $(call LEC_RUN,folder,top,sources,black boxes,libraries,clock,reset input)
 LEC_RUN = ($(SYN_EXE) ref --top $2 $(addprefix --lib ,$5) \
             $(addprefix --blackbox ,$4) --ignore-assertions \
-            -o $1/in/ref.v $3 \
+            --findings $1/in/ref.findings -o $1/in/ref.v $3 \
           && printf '%s\n' \
             "input_paths:" \
             "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -83,12 +85,27 @@ LEC_RUN = ($(SYN_EXE) ref --top $2 $(addprefix --lib ,$5) \
             "verilog_design2_top: '$2'" \
             "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $5))]" \
             "mode: replace" \
-            "golden_x: free" \
+            "golden_x: dont_care" \
             "coarse_cells: true" \
             "clock: ['$6']" \
             "reset: {$7: 0}" \
             "reset_cycles: 2" \
             "hints: ['in/stages']" \
+            "budget_wall_s: $(LEC_WALL_SECONDS)" \
+            "report_json: report.json" > $1/job.yaml \
+          && cd $1 && $(LEC_EXE) --config job.yaml)
+
+# Prove a routed netlist equal to the synthesized one, register by register,
+# since layout only buffers, sizes and places. The folder holds in/golden.v
+# and in/net.v; the check runs inside the folder.
+# $(call LEC_NET,folder,top,libraries,clock)
+LEC_NET = (printf '%s\n' \
+            "input_paths: ['in/golden.v', 'in/net.v']" \
+            "verilog_design1_top: '$2'" \
+            "verilog_design2_top: '$2'" \
+            "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $3))]" \
+            "registers: paired" \
+            "clock: ['$4']" \
             "budget_wall_s: $(LEC_WALL_SECONDS)" \
             "report_json: report.json" > $1/job.yaml \
           && cd $1 && $(LEC_EXE) --config job.yaml)
