@@ -596,6 +596,9 @@ PNR_VARIABLES = DESIGN_CONFIG=$(abspath syn/config.mk) \
                 -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # The flow folder starts empty, because the flow takes the netlist for old.
+# The routed netlist is proved equal to the RTL in two steps that chain: the
+# synthesized netlist against the RTL, guided by the stages of synthesis, and
+# the routed netlist against the synthesized one, register by register.
 pnr:
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_SYNTH) $(PNR_RESULTS)
@@ -622,16 +625,26 @@ pnr:
 	  tail -n $(LOG_LINES) $(PNR_DIR)/report.log; \
 	  echo "layout: FAILED, no summary, see $(PNR_DIR)/report.log"; status=1; \
 	fi; \
-	echo "pnr: equivalence of the routed netlist, log in $(PNR_LEC)/lec.log"; \
-	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/in; \
-	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/in/net.v; \
-	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/in/stages; \
-	if $(call LEC_RUN,$(PNR_LEC),$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
-	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/lec.log 2>&1; then \
-	  echo "equivalence: proved"; \
+	echo "pnr: equivalence of synthesis, log in $(PNR_LEC)/rtl/lec.log"; \
+	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/rtl/in $(PNR_LEC)/layout/in; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/rtl/in/net.v; \
+	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/rtl/in/stages; \
+	if $(call LEC_RUN,$(PNR_LEC)/rtl,$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
+	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/rtl/lec.log 2>&1; then \
+	  echo "equivalence of synthesis: proved"; \
 	else \
-	  tail -n $(LOG_LINES) $(PNR_LEC)/lec.log; \
-	  echo "equivalence: FAILED"; status=1; \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/rtl/lec.log; \
+	  echo "equivalence of synthesis: FAILED"; status=1; \
+	fi; \
+	echo "pnr: equivalence of layout, log in $(PNR_LEC)/layout/lec.log"; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/layout/in/golden.v; \
+	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/layout/in/net.v; \
+	if $(call LEC_NET,$(PNR_LEC)/layout,$(TOP),$(SYNTH_LIBS),clk) \
+	    > $(PNR_LEC)/layout/lec.log 2>&1; then \
+	  echo "equivalence of layout: proved"; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/layout/lec.log; \
+	  echo "equivalence of layout: FAILED"; status=1; \
 	fi; \
 	exit $$status
 
