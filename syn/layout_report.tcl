@@ -53,6 +53,47 @@ if {[file exists $drc_file]} {
 }
 
 # ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+
+# Every port but the clock needs its own minimum and maximum delay in the
+# constraints that the layout wrote out.
+set sdc_file $::env(RESULTS_DIR)/6_final.sdc
+if {[file exists $sdc_file]} {
+  set channel [open $sdc_file r]
+  set sdc_text [read $channel]
+  close $channel
+  set bounds [dict create]
+  foreach {line kind bound port} [regexp -all -inline -line \
+      {^set_(input|output)_delay\s.*-(min|max)\s.*get_ports \{([^\}]+)\}\]} $sdc_text] {
+    dict set bounds "$kind $port $bound" 1
+  }
+  set clock_ports [list]
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend clock_ports [get_full_name $source]
+    }
+  }
+  set missing 0
+  foreach bterm [[ord::get_db_block] getBTerms] {
+    if {[$bterm getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set name [$bterm getName]
+    if {$name in $clock_ports} {
+      continue
+    }
+    set kind [expr {[$bterm getIoType] eq "OUTPUT" ? "output" : "input"}]
+    if {![dict exists $bounds "$kind $name min"] || ![dict exists $bounds "$kind $name max"]} {
+      incr missing
+    }
+  }
+  record "ports without min/max" $missing [expr {$missing == 0}]
+} else {
+  record "ports without min/max" missing 0
+}
+
+# ----------------------------------------------------------------------------
 # Slack at each corner
 # ----------------------------------------------------------------------------
 
