@@ -13,8 +13,8 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 
 include tools/tools.mk
 
-.PHONY: help ci lint lint-parts test test-unit test-top coverage formal elab \
-        elab-parts synth pnr model measure coverage-report mutants mutants-ci tools-check clean FORCE
+.PHONY: help ci lint test test-unit test-top coverage formal elab \
+        synth pnr gates model measure coverage-report mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -59,16 +59,6 @@ list_missing = $(strip $(shell $(FLIST_MISSING) $1))
 # Files of a build and of the simulation list that are missing
 build_missing = $(call list_missing,$(LIST_$1) $(SIM_LIST))
 
-# Builds that lack a list or a file
-ifneq ($(filter ci lint elab,$(MAKECMDGOALS)),)
-INCOMPLETE := $(strip $(foreach build,$(BUILDS),\
-                $(if $(call build_missing,$(build)),$(build))))
-endif
-
-# What exists before the top does
-PARTS        := $(wildcard rtl/cghn_pkg.sv rtl/prim/*.sv)
-PART_MODELS  := $(wildcard rtl/macro/*.sv)
-
 # ============================================================================
 # Help
 # ============================================================================
@@ -84,6 +74,7 @@ help:
 	@echo "make elab          synthesis lint of every shipped build"
 	@echo "make synth         synthesis and timing of the full-size design"
 	@echo "make pnr           place and route"
+	@echo "make gates         netlist of make pnr: reset from X and one test"
 	@echo "make model         protocol models"
 	@echo "make mutants       every row of the mutant table"
 	@echo "make measure       the measured targets, one figure a line"
@@ -164,7 +155,7 @@ LOG_LINES    := 40
 
 .PHONY: $(LINT_TARGETS)
 
-lint: $(if $(INCOMPLETE),lint-parts) $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
 	@echo "lint: every build is clean"
 
 $(LINT_TARGETS): lint-%:
@@ -188,24 +179,6 @@ $(LINT_TARGETS): lint-%:
 	  echo "lint $*: FAILED, logs in $(LINT_DIR)/$*.*.log"; \
 	  exit 1; \
 	fi
-
-# Without a complete build, lint the package, primitives and macro models.
-lint-parts:
-	@mkdir -p $(LINT_DIR)
-	@status=0; \
-	$(VERILATOR) $(VL_LINT_FLAGS) -Wno-MULTITOP $(PARTS) $(PART_MODELS) \
-	  > $(LINT_DIR)/parts.verilator.log 2>&1 || status=1; \
-	$(SLANG) $(SLANG_FLAGS) $(PARTS) $(PART_MODELS) \
-	  > $(LINT_DIR)/parts.slang.log 2>&1 || status=1; \
-	head -n $(LOG_LINES) $(LINT_DIR)/parts.verilator.log; \
-	head -n $(LOG_LINES) $(LINT_DIR)/parts.slang.log; \
-	if [ $$status -eq 0 ]; then \
-	  echo "lint parts: clean ($(words $(PARTS) $(PART_MODELS)) files)"; \
-	else \
-	  echo "lint parts: FAILED"; \
-	fi; \
-	echo "lint: $(TOP) cannot be linted in builds: $(INCOMPLETE)"; \
-	exit 1
 
 # ============================================================================
 # Tests
@@ -529,7 +502,7 @@ ELAB_TARGETS := $(BUILDS:%=elab-%)
 
 .PHONY: $(ELAB_TARGETS)
 
-elab: $(if $(INCOMPLETE),elab-parts) $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
 	@echo "elab: every build is clean"
 
 $(ELAB_TARGETS): elab-%:
@@ -547,21 +520,6 @@ $(ELAB_TARGETS): elab-%:
 	  echo "elab $*: FAILED, log in $(ELAB_DIR)/$*.log"; \
 	  exit 1; \
 	fi
-
-# Without a complete build, check each primitive as its own top.
-elab-parts:
-	@mkdir -p $(ELAB_DIR)
-	@for part in $(notdir $(basename $(filter rtl/prim/%,$(PARTS)))); do \
-	  if $(call SYN_LINT,$$part,$(PARTS) $(MACRO_STUBS),$(MACROS)) \
-	      > $(ELAB_DIR)/$$part.log 2>&1; then \
-	    echo "elab $$part: clean"; \
-	  else \
-	    head -n $(LOG_LINES) $(ELAB_DIR)/$$part.log; \
-	    echo "elab $$part: FAILED"; \
-	  fi; \
-	done
-	@echo "elab: $(TOP) cannot be checked in builds: $(INCOMPLETE)"
-	@exit 1
 
 # ============================================================================
 # Synthesis
@@ -638,6 +596,9 @@ PNR_VARIABLES = DESIGN_CONFIG=$(abspath syn/config.mk) \
                 -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # The flow folder starts empty, because the flow takes the netlist for old.
+# The routed netlist is proved equal to the RTL in two steps that chain: the
+# synthesized netlist against the RTL, guided by the stages of synthesis, and
+# the routed netlist against the synthesized one, register by register.
 pnr:
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_SYNTH) $(PNR_RESULTS)
@@ -664,16 +625,71 @@ pnr:
 	  tail -n $(LOG_LINES) $(PNR_DIR)/report.log; \
 	  echo "layout: FAILED, no summary, see $(PNR_DIR)/report.log"; status=1; \
 	fi; \
-	echo "pnr: equivalence of the routed netlist, log in $(PNR_LEC)/lec.log"; \
-	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/in; \
-	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/in/net.v; \
-	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/in/stages; \
-	if $(call LEC_RUN,$(PNR_LEC),$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
-	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/lec.log 2>&1; then \
-	  echo "equivalence: proved"; \
+	echo "pnr: equivalence of synthesis, log in $(PNR_LEC)/rtl/lec.log"; \
+	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/rtl/in $(PNR_LEC)/layout/in; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/rtl/in/net.v; \
+	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/rtl/in/stages; \
+	if $(call LEC_RUN,$(PNR_LEC)/rtl,$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
+	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/rtl/lec.log 2>&1; then \
+	  echo "equivalence of synthesis: proved"; \
 	else \
-	  tail -n $(LOG_LINES) $(PNR_LEC)/lec.log; \
-	  echo "equivalence: FAILED"; status=1; \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/rtl/lec.log; \
+	  echo "equivalence of synthesis: FAILED"; status=1; \
+	fi; \
+	echo "pnr: equivalence of layout, log in $(PNR_LEC)/layout/lec.log"; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/layout/in/golden.v; \
+	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/layout/in/net.v; \
+	if $(call LEC_NET,$(PNR_LEC)/layout,$(TOP),$(SYNTH_LIBS),clk) \
+	    > $(PNR_LEC)/layout/lec.log 2>&1; then \
+	  echo "equivalence of layout: proved"; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/layout/lec.log; \
+	  echo "equivalence of layout: FAILED"; status=1; \
+	fi; \
+	exit $$status
+
+# ============================================================================
+# Netlist simulation
+# ============================================================================
+
+# The netlist that make pnr synthesized runs in the four-state simulator from
+# unknown values: first the reset check of every control output, then one
+# top-level test. The wrapper gives the netlist the ports of the RTL.
+GATES_DIR      := build/gates
+GATES_NETLIST  := $(PNR_SYNTH)/netlist.v
+GATES_CELLS    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_TEST     := smoke_read_miss
+GATES_SEED     := 1
+GATES_SOURCES   = $(shell grep -h '^+define+' $(PNR_LIST)) +define+CGHN_GATES \
+                  rtl/cghn_pkg.sv -f rtl/macro/macro_sim.f \
+                  $(sort $(wildcard $(GATES_CELLS)/asap7sc7p5t_*_RVT_*.v)) \
+                  $(GATES_DIR)/netlist.v dv/gates/cghn_top_gates.sv
+
+gates:
+	@test -s $(GATES_NETLIST) \
+	  || { echo "gates: FAILED, no netlist in $(GATES_NETLIST), run make pnr"; exit 1; }
+	@rm -rf $(GATES_DIR)
+	@mkdir -p $(GATES_DIR)
+	@sed 's/^module cghn_top(/module cghn_top_netlist(/' $(GATES_NETLIST) \
+	  > $(GATES_DIR)/netlist.v
+	@grep -v 'rtl/cghn_sim.f' $(TOP_TB_LIST) > $(GATES_DIR)/tb.f
+	@status=0; \
+	if $(call SIM_NETLIST,tb_cghn_gate_reset,$(GATES_SOURCES) \
+	    dv/gates/tb_cghn_gate_reset.sv,$(GATES_SEED),$(GATES_DIR)/cache) \
+	    > $(GATES_DIR)/reset.log 2>&1 && grep -q '^PASS' $(GATES_DIR)/reset.log; then \
+	  echo "gates: control outputs known after reset from X"; \
+	else \
+	  tail -n $(LOG_LINES) $(GATES_DIR)/reset.log; \
+	  echo "gates: reset from X FAILED, log in $(GATES_DIR)/reset.log"; status=1; \
+	fi; \
+	if $(call SIM_NETLIST,$(TOP_TB),$(GATES_SOURCES) -f $(GATES_DIR)/tb.f \
+	    +test=$(GATES_TEST) +seed=$(GATES_SEED),$(GATES_SEED),$(GATES_DIR)/cache) \
+	    > $(GATES_DIR)/$(GATES_TEST).log 2>&1 \
+	    && grep -q '^TEST PASSED' $(GATES_DIR)/$(GATES_TEST).log; then \
+	  echo "gates: $(GATES_TEST) passed on the netlist"; \
+	else \
+	  tail -n $(LOG_LINES) $(GATES_DIR)/$(GATES_TEST).log; \
+	  echo "gates: $(GATES_TEST) FAILED, log in $(GATES_DIR)/$(GATES_TEST).log"; status=1; \
 	fi; \
 	exit $$status
 
@@ -730,6 +746,6 @@ $(MUTANT_DIR)/%.status: FORCE
 
 clean:
 	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(SYNTH_DIR) $(MUTANT_DIR) \
-	  $(COVERAGE_DIR) $(PNR_DIR)
+	  $(COVERAGE_DIR) $(PNR_DIR) $(GATES_DIR)
 
 FORCE:
