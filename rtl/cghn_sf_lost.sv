@@ -27,6 +27,7 @@ module cghn_sf_lost
 );
 
   typedef logic [LOST_ENTRIES-1:0] lost_vec_t;
+  typedef logic [LOST_COUNT_W-1:0] count_t;
 
   localparam logic [LOST_COUNT_W-1:0] PROBE_LIMIT = LOST_COUNT_W'(LOST_ENTRIES - LOST_RESERVE);
 
@@ -40,6 +41,13 @@ module cghn_sf_lost
   lost_vec_t                     insert_onehot;
   lost_vec_t                     clear_vector;
   lost_vec_t                     valid_next;
+  lost_vec_t                     register_clear;
+  logic                          make_invalid_other;
+  logic       [LOST_COUNT_W-1:0] count_base;
+  logic       [LOST_COUNT_W-1:0] count_up;
+  logic       [LOST_COUNT_W-1:0] count_down;
+  logic                          full_next;
+  logic                          probe_room_next;
   lost_vec_t                     seen_q;
   lost_vec_t                     copy_onehot;
   logic       [LOST_COUNT_W-1:0] count_next;
@@ -85,11 +93,42 @@ module cghn_sf_lost
 
   // An insert takes a free entry and a clear only a valid one, so the two
   // never meet in one entry.
-  assign clear_vector = (sf_lost_clear_d ? (match_d & valid_q) : '0) |
-      (reg_sf_lost_clear_valid ? register_match : '0);
+  assign register_clear = reg_sf_lost_clear_valid ? register_match : '0;
+  assign clear_vector = (sf_lost_clear_d ? (match_d & valid_q) : '0) | register_clear;
 
   assign valid_next = (valid_q & ~clear_vector) | insert_onehot;
-  assign count_next = LOST_COUNT_W'($countones(valid_next));
+
+  // Count and flags
+  // The move and the MakeInvalid clear arrive late in the decide cycle, so the
+  // three possible next counts are formed from flops and the late signals only
+  // select one. Both never come in one cycle, because they are one op.
+  assign make_invalid_other = (match_d & valid_q & ~register_clear) != '0;
+  assign count_base = count_q - count_t'($countones(register_clear));
+  assign count_up = count_base + count_t'(1);
+  assign count_down = count_base - count_t'(1);
+
+  always_comb begin
+    if (sf_lost_insert_d && free_found) begin
+      count_next = count_up;
+    end else if (sf_lost_clear_d && make_invalid_other) begin
+      count_next = count_down;
+    end else begin
+      count_next = count_base;
+    end
+  end
+
+  always_comb begin
+    if (sf_lost_insert_d && free_found) begin
+      full_next       = count_up == LOST_COUNT_W'(LOST_ENTRIES);
+      probe_room_next = count_up < PROBE_LIMIT;
+    end else if (sf_lost_clear_d && make_invalid_other) begin
+      full_next       = 1'b0;
+      probe_room_next = count_down < PROBE_LIMIT;
+    end else begin
+      full_next       = count_base == LOST_COUNT_W'(LOST_ENTRIES);
+      probe_room_next = count_base < PROBE_LIMIT;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,14 +139,16 @@ module cghn_sf_lost
     end else begin
       valid_q      <= valid_next;
       count_q      <= count_next;
-      full_q       <= valid_next == '1;
-      probe_room_q <= count_next < PROBE_LIMIT;
+      full_q       <= full_next;
+      probe_room_q <= probe_room_next;
     end
   end
 
+  // The lowest free entry takes the decide stage's line every cycle, so its
+  // enable comes from flops and only the valid bit waits for the late move.
   for (genvar i = 0; i < LOST_ENTRIES; i++) begin : g_entry
     always_ff @(posedge clk) begin
-      if (insert_onehot[i]) begin
+      if (free_onehot[i]) begin
         entry_q[i] <= sf_lost_insert_entry_d;
       end
     end
