@@ -1,5 +1,5 @@
 // ============================================================================
-// cghn_sf.sv : snoop filter banks, pipeline and decide stage
+// cghn_sf.sv : snoop filter banks, pipeline and decision register
 // ============================================================================
 
 module cghn_sf
@@ -74,7 +74,7 @@ module cghn_sf
   logic     valid_d;
   sf_op_t   op_d;
   sf_set_t  base_set_d;
-  way_vec_t base_age_d;
+  way_vec_t touched_d;
   way_vec_t tag_equal_d;
   way_vec_t pinned_d;
   logic     claimed_d;
@@ -85,10 +85,9 @@ module cghn_sf
   logic     valid_w;
   set_t     set_w;
   sf_set_t  new_set_w;
-  way_vec_t new_age_w;
+  way_vec_t new_touched_w;
   way_vec_t held_ways_w;
-  logic     install_w;
-  way_t     install_way_w;
+  way_vec_t install_ways_w;
   logic     victim_claim_w;
   tag_t     victim_tag_w;
   logic     set_claim_w;
@@ -98,22 +97,22 @@ module cghn_sf
   // ==========================================================================
 
   sf_set_t  bank_set_r     [BANKS];
-  way_vec_t bank_age_r     [BANKS];
+  way_vec_t bank_touched_r [BANKS];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     cghn_sf_bank u_bank (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .bank_init_write (init_write),
-        .bank_init_row   (init_row),
-        .bank_read_i     (trk_sf_op_valid && op_bank_i == bank_t'(b)),
-        .bank_read_row_i (op_row_i),
-        .bank_write_w    (bank_write_w[b]),
-        .bank_write_row_w(set_row(set_w)),
-        .bank_write_set_w(new_set_w),
-        .bank_write_age_w(new_age_w),
-        .bank_read_set_r (bank_set_r[b]),
-        .bank_read_age_r (bank_age_r[b])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .bank_init_write     (init_write),
+        .bank_init_row       (init_row),
+        .bank_read_i         (trk_sf_op_valid && op_bank_i == bank_t'(b)),
+        .bank_read_row_i     (op_row_i),
+        .bank_write_w        (bank_write_w[b]),
+        .bank_write_row_w    (set_row(set_w)),
+        .bank_write_set_w    (new_set_w),
+        .bank_write_touched_w(new_touched_w),
+        .bank_read_set_r     (bank_set_r[b]),
+        .bank_read_touched_r (bank_touched_r[b])
     );
   end
 
@@ -142,7 +141,7 @@ module cghn_sf
   set_t     set_r;
   tag_t     tag_r;
   sf_set_t  base_set_r;
-  way_vec_t base_age_r;
+  way_vec_t touched_r;
   way_vec_t tag_equal_r;
   logic     behind_write_r;
   logic     follows_r;
@@ -157,7 +156,7 @@ module cghn_sf
   assign follows_r      = valid_d && line_set(op_d.line) == set_r;
 
   assign base_set_r     = behind_write_r ? new_set_w : bank_set_r[set_bank(set_r)];
-  assign base_age_r     = behind_write_r ? new_age_w : bank_age_r[set_bank(set_r)];
+  assign touched_r      = behind_write_r ? new_touched_w : bank_touched_r[set_bank(set_r)];
 
   // Tag compare
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_tag
@@ -181,7 +180,7 @@ module cghn_sf
     if (valid_r) begin
       op_d         <= op_r;
       base_set_d   <= base_set_r;
-      base_age_d   <= base_age_r;
+      touched_d    <= touched_r;
       tag_equal_d  <= tag_equal_r;
       pinned_d     <= op_r.pinned | (behind_write_r ? held_ways_w : '0);
       claimed_d    <= claimed_r;
@@ -195,21 +194,44 @@ module cghn_sf
   // Decide stage
   // ==========================================================================
 
-  tag_t     tag_d;
-  sf_set_t  set_in_d;
-  way_vec_t age_in_d;
-  way_vec_t tag_equal_in_d;
-  way_vec_t pinned_in_d;
-  logic     claimed_in_d;
+  tag_t         tag_d;
+  sf_set_t      set_in_d;
+  way_vec_t     touched_in_d;
+  way_vec_t     tag_equal_in_d;
+  way_vec_t     pinned_in_d;
+  logic         claimed_in_d;
+  logic         int_offer_d;
 
-  sf_set_t  new_set_d;
-  way_vec_t new_age_d;
-  way_vec_t held_ways_d;
-  logic     install_d;
-  way_t     install_way_d;
-  logic     victim_claim_d;
-  tag_t     victim_tag_d;
-  logic     set_claim_d;
+  sf_set_t      new_set_d;
+  way_vec_t     new_touched_d;
+  way_vec_t     held_ways_d;
+  way_vec_t     install_ways_d;
+  logic         victim_claim_d;
+  tag_t         victim_tag_d;
+  logic         set_claim_d;
+
+  logic         dec_valid_d;
+  sf_decision_t dec_d;
+  logic         backinv_valid_d;
+  sf_backinv_t  backinv_d;
+  logic         scrub_valid_d;
+  // The scrub's set and tags are taken from the write stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  sf_scrub_t    scrub_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         deferred_d;
+  logic         walk_ack_d;
+
+  logic         dec_valid_w;
+  sf_decision_t dec_w;
+  logic         backinv_valid_w;
+  sf_backinv_t  backinv_w;
+  logic         scrub_valid_w;
+  trk_t         scrub_trk_idx_w;
+  way_vec_t     scrub_query_w;
+  cl_vec_t      scrub_holders_w [SF_WAYS];
+  logic         deferred_w;
+  logic         walk_ack_w;
 
   assign tag_d = line_tag(op_d.line);
 
@@ -217,7 +239,7 @@ module cghn_sf
   // installed its own line.
   always_comb begin
     set_in_d       = follows_d ? new_set_w : base_set_d;
-    age_in_d       = follows_d ? new_age_w : base_age_d;
+    touched_in_d   = follows_d ? new_touched_w : touched_d;
     tag_equal_in_d = tag_equal_d;
     pinned_in_d    = pinned_d;
     claimed_in_d   = claimed_d;
@@ -225,11 +247,13 @@ module cghn_sf
       pinned_in_d = pinned_d | held_ways_w;
       claimed_in_d = claimed_d || set_claim_w ||
           (victim_claim_w && victim_tag_w == tag_d && op_d.kind == OP_LOOKUP);
-      if (install_w) begin
-        tag_equal_in_d[install_way_w] = same_line_d;
-      end
+      tag_equal_in_d = (tag_equal_d & ~install_ways_w) | (same_line_d ? install_ways_w : '0);
     end
   end
+
+  // The tracker allocates a spawned entry at the end of the write stage and
+  // offers it until then, so no second spawn may take it in that cycle.
+  assign int_offer_d = trk_sf_int_valid && !backinv_valid_w && !scrub_valid_w;
 
   cghn_sf_decide u_decide (
       .clk                  (clk),
@@ -237,34 +261,32 @@ module cghn_sf
       .decide_valid_d       (valid_d),
       .decide_op_d          (op_d),
       .decide_set_d         (set_in_d),
-      .decide_age_d         (age_in_d),
+      .decide_touched_d     (touched_in_d),
       .decide_tag_equal_d   (tag_equal_in_d),
       .decide_pinned_d      (pinned_in_d),
       .decide_claimed_d     (claimed_in_d),
       .decide_wr_pending_d  (wr_pending_d),
+      .decide_int_offer_d   (int_offer_d),
       .fen_all_fenced       (fen_all_fenced),
-      .trk_sf_int_valid     (trk_sf_int_valid),
       .trk_sf_int_idx       (trk_sf_int_idx),
       .trk_sf_int_quota_ok  (trk_sf_int_quota_ok),
       .decide_new_set_d     (new_set_d),
-      .decide_new_age_d     (new_age_d),
+      .decide_new_touched_d (new_touched_d),
       .decide_held_ways_d   (held_ways_d),
-      .decide_install_d     (install_d),
-      .decide_install_way_d (install_way_d),
+      .decide_install_ways_d(install_ways_d),
       .decide_victim_claim_d(victim_claim_d),
       .decide_victim_tag_d  (victim_tag_d),
       .decide_set_claim_d   (set_claim_d),
-      .sf_trk_dec_valid     (sf_trk_dec_valid),
-      .sf_trk_dec           (sf_trk_dec),
-      .sf_trk_backinv_valid (sf_trk_backinv_valid),
-      .sf_trk_backinv       (sf_trk_backinv),
-      .sf_scr_scrub_valid   (sf_scr_scrub_valid),
-      .sf_scr_scrub         (sf_scr_scrub),
-      .sf_scr_deferred      (sf_scr_deferred),
-      .sf_fen_walk_ack      (sf_fen_walk_ack),
+      .sf_trk_dec_valid     (dec_valid_d),
+      .sf_trk_dec           (dec_d),
+      .sf_trk_backinv_valid (backinv_valid_d),
+      .sf_trk_backinv       (backinv_d),
+      .sf_scr_scrub_valid   (scrub_valid_d),
+      .sf_scr_scrub         (scrub_d),
+      .sf_scr_deferred      (deferred_d),
+      .sf_fen_walk_ack      (walk_ack_d),
       .sf_mem_rd_valid      (sf_mem_rd_valid),
-      .sf_mem_rd            (sf_mem_rd),
-      .sf_reg_backinv_event (sf_reg_backinv_event)
+      .sf_mem_rd            (sf_mem_rd)
   );
 
   // ==========================================================================
@@ -283,14 +305,67 @@ module cghn_sf
     if (valid_d) begin
       set_w          <= line_set(op_d.line);
       new_set_w      <= new_set_d;
-      new_age_w      <= new_age_d;
+      new_touched_w  <= new_touched_d;
       held_ways_w    <= held_ways_d;
-      install_w      <= install_d;
-      install_way_w  <= install_way_d;
+      install_ways_w <= install_ways_d;
       victim_claim_w <= victim_claim_d;
       victim_tag_w   <= victim_tag_d;
       set_claim_w    <= set_claim_d;
     end
   end
+
+  // ==========================================================================
+  // Decision register
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_w     <= 1'b0;
+      backinv_valid_w <= 1'b0;
+      scrub_valid_w   <= 1'b0;
+      deferred_w      <= 1'b0;
+      walk_ack_w      <= 1'b0;
+    end else begin
+      dec_valid_w     <= dec_valid_d;
+      backinv_valid_w <= backinv_valid_d;
+      scrub_valid_w   <= scrub_valid_d;
+      deferred_w      <= deferred_d;
+      walk_ack_w      <= walk_ack_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d) begin
+      dec_w           <= dec_d;
+      backinv_w       <= backinv_d;
+      scrub_trk_idx_w <= scrub_d.trk_idx;
+      scrub_query_w   <= scrub_d.query;
+      for (int w = 0; w < SF_WAYS; w++) begin
+        scrub_holders_w[w] <= scrub_d.holders[w];
+      end
+    end
+  end
+
+  // A probe leaves its set unchanged, so the scrub takes its set and tags
+  // from the write stage rather than from registers of its own.
+  always_comb begin
+    sf_scr_scrub         = '0;
+    sf_scr_scrub.trk_idx = scrub_trk_idx_w;
+    sf_scr_scrub.set     = set_w;
+    sf_scr_scrub.query   = scrub_query_w;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      sf_scr_scrub.tags[w]    = new_set_w[w].tag;
+      sf_scr_scrub.holders[w] = scrub_holders_w[w];
+    end
+  end
+
+  assign sf_trk_dec_valid     = dec_valid_w;
+  assign sf_trk_dec           = dec_w;
+  assign sf_trk_backinv_valid = backinv_valid_w;
+  assign sf_trk_backinv       = backinv_w;
+  assign sf_scr_scrub_valid   = scrub_valid_w;
+  assign sf_scr_deferred      = deferred_w;
+  assign sf_fen_walk_ack      = walk_ack_w;
+  assign sf_reg_backinv_event = backinv_valid_w;
 
 endmodule

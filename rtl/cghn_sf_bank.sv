@@ -1,5 +1,5 @@
 // ============================================================================
-// cghn_sf_bank.sv : one snoop filter bank, entry and age arrays
+// cghn_sf_bank.sv : one snoop filter bank, entry and touched arrays
 // ============================================================================
 
 module cghn_sf_bank
@@ -14,9 +14,9 @@ module cghn_sf_bank
     input  logic     bank_write_w,
     input  row_t     bank_write_row_w,
     input  sf_set_t  bank_write_set_w,
-    input  way_vec_t bank_write_age_w,
+    input  way_vec_t bank_write_touched_w,
     output sf_set_t  bank_read_set_r,
-    output way_vec_t bank_read_age_r
+    output way_vec_t bank_read_touched_r
 );
 
   localparam int unsigned SET_BITS = SF_WAYS * ENTRY_W;
@@ -26,8 +26,8 @@ module cghn_sf_bank
   row_t                    ram_addr;
   logic     [SET_BITS-1:0] entry_wdata;
   logic     [SET_BITS-1:0] entry_rdata;
-  way_vec_t                age_wdata;
-  way_vec_t                age_rdata;
+  way_vec_t                touch_wdata;
+  way_vec_t                touch_rdata;
 
   // Port select
   always_comb begin
@@ -35,11 +35,11 @@ module cghn_sf_bank
     ram_we      = bank_init_write || bank_write_w;
     ram_addr    = bank_read_row_i;
     entry_wdata = SET_BITS'(bank_write_set_w);
-    age_wdata   = bank_write_age_w;
+    touch_wdata = bank_write_touched_w;
     if (bank_init_write) begin
       ram_addr    = bank_init_row;
       entry_wdata = '0;
-      age_wdata   = '0;
+      touch_wdata = '0;
     end else if (bank_write_w) begin
       ram_addr = bank_write_row_w;
     end
@@ -62,17 +62,17 @@ module cghn_sf_bank
   cghn_ram_1p #(
       .DEPTH(ROWS),
       .WIDTH(SF_WAYS)
-  ) u_age_ram (
+  ) u_touched_ram (
       .clk      (clk),
       .rst_n    (rst_n),
       .ram_en   (ram_en),
       .ram_we   (ram_we),
       .ram_addr (ram_addr),
-      .ram_wdata(age_wdata),
-      .ram_rdata(age_rdata)
+      .ram_wdata(touch_wdata),
+      .ram_rdata(touch_rdata)
   );
 
   assign bank_read_set_r = sf_set_t'(entry_rdata);
-  assign bank_read_age_r = age_rdata;
+  assign bank_read_touched_r = touch_rdata;
 
 endmodule

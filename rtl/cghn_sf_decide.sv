@@ -13,20 +13,19 @@ module cghn_sf_decide
     input  sf_op_t       decide_op_d,
     /* verilator lint_on UNUSEDSIGNAL */
     input  sf_set_t      decide_set_d,
-    input  way_vec_t     decide_age_d,
+    input  way_vec_t     decide_touched_d,
     input  way_vec_t     decide_tag_equal_d,
     input  way_vec_t     decide_pinned_d,
     input  logic         decide_claimed_d,
     input  logic         decide_wr_pending_d,
+    input  logic         decide_int_offer_d,
     input  cl_vec_t      fen_all_fenced,
-    input  logic         trk_sf_int_valid,
     input  trk_t         trk_sf_int_idx,
     input  cl_vec_t      trk_sf_int_quota_ok,
     output sf_set_t      decide_new_set_d,
-    output way_vec_t     decide_new_age_d,
+    output way_vec_t     decide_new_touched_d,
     output way_vec_t     decide_held_ways_d,
-    output logic         decide_install_d,
-    output way_t         decide_install_way_d,
+    output way_vec_t     decide_install_ways_d,
     output logic         decide_victim_claim_d,
     output tag_t         decide_victim_tag_d,
     output logic         decide_set_claim_d,
@@ -39,8 +38,7 @@ module cghn_sf_decide
     output logic         sf_scr_deferred,
     output logic         sf_fen_walk_ack,
     output logic         sf_mem_rd_valid,
-    output mem_req_t     sf_mem_rd,
-    output logic         sf_reg_backinv_event
+    output mem_req_t     sf_mem_rd
 );
 
   // ==========================================================================
@@ -102,23 +100,44 @@ module cghn_sf_decide
   way_vec_t  hit_ways;
   logic      hit;
   way_t      hit_way;
-  way_t      select_way;
+  way_vec_t  op_way_onehot;
+  way_vec_t  select_ways;
   sf_entry_t select_entry;
+  cl_vec_t   select_holders;
+  logic      select_poisoned;
+  // A line hits at most one way, so the pick's one-hot copy is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)way_vec_t  hit_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic way_t encode_way(way_vec_t ways);
-    encode_way = '0;
+  assign hit_ways = decide_tag_equal_d & way_valid;
+
+  cghn_first_one #(
+      .N(SF_WAYS)
+  ) u_hit_index (
+      .first_vector(hit_ways),
+      .first_found (hit),
+      .first_onehot(hit_onehot),
+      .first_index (hit_way)
+  );
+
+  // The entry is selected by one-hot vectors, which keeps an index encode
+  // and decode off the read-modify-write loop.
+  assign op_way_onehot = way_vec_t'(1) << decide_op_d.way;
+  assign select_ways   = (decide_op_d.kind == OP_UPDATE) ? op_way_onehot : hit_ways;
+
+  always_comb begin
+    select_entry    = '0;
+    select_holders  = '0;
+    select_poisoned = 1'b0;
     for (int w = 0; w < SF_WAYS; w++) begin
-      if (ways[w]) begin
-        encode_way = encode_way | way_t'(w);
+      if (select_ways[w]) begin
+        select_entry    = select_entry | decide_set_d[w];
+        select_holders  = select_holders | way_holders[w];
+        select_poisoned = select_poisoned | way_poisoned[w];
       end
     end
-  endfunction
-
-  assign hit_ways     = decide_tag_equal_d & way_valid;
-  assign hit          = hit_ways != '0;
-  assign hit_way      = encode_way(hit_ways);
-  assign select_way   = (decide_op_d.kind == OP_UPDATE) ? decide_op_d.way : hit_way;
-  assign select_entry = decide_set_d[select_way];
+  end
 
   // ==========================================================================
   // Protocol table
@@ -176,14 +195,16 @@ module cghn_sf_decide
   // Victim and back-invalidation
   // ==========================================================================
 
-  logic    victim_found;
-  way_t    victim_way;
-  logic    victim_set_full;
-  logic    victim_owned;
-  logic    victim_shared;
-  cl_vec_t victim_holders;
-  logic    victim_taken;
-  logic    internal_ok;
+  logic      victim_found;
+  way_vec_t  victim_onehot;
+  way_t      victim_way;
+  logic      victim_set_full;
+  logic      victim_owned;
+  logic      victim_shared;
+  cl_vec_t   victim_holders;
+  sf_entry_t victim_entry;
+  logic      victim_taken;
+  logic      internal_ok;
 
   cghn_sf_victim u_victim (
       .clk            (clk),
@@ -193,18 +214,29 @@ module cghn_sf_decide
       .victim_uq      (way_uq),
       .victim_ow      (way_ow),
       .victim_poisoned(way_poisoned),
-      .victim_recent  (decide_age_d),
+      .victim_touched (decide_touched_d),
       .victim_pinned  (decide_pinned_d),
       .victim_advance (victim_taken),
       .victim_found   (victim_found),
+      .victim_onehot  (victim_onehot),
       .victim_way     (victim_way),
       .victim_set_full(victim_set_full)
   );
 
-  assign victim_owned   = way_uq[victim_way] || way_ow[victim_way];
-  assign victim_shared  = way_sc[victim_way];
-  assign victim_holders = way_holders[victim_way];
-  assign internal_ok    = trk_sf_int_valid && (victim_holders & ~trk_sf_int_quota_ok) == '0;
+  always_comb begin
+    victim_holders = '0;
+    victim_entry   = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (victim_onehot[w]) begin
+        victim_holders = victim_holders | way_holders[w];
+        victim_entry   = victim_entry | decide_set_d[w];
+      end
+    end
+  end
+
+  assign victim_owned  = (victim_onehot & (way_uq | way_ow)) != '0;
+  assign victim_shared = (victim_onehot & way_sc) != '0;
+  assign internal_ok   = decide_int_offer_d && (victim_holders & ~trk_sf_int_quota_ok) == '0;
 
   // ==========================================================================
   // Lookup result
@@ -217,6 +249,7 @@ module cghn_sf_decide
   logic        lookup_backinv;
   logic        lookup_has_way;
   way_t        lookup_way;
+  way_vec_t    lookup_ways;
 
   // An owned victim is not replaced: its back-invalidation empties the way
   // and the request parks until that retires.
@@ -253,6 +286,7 @@ module cghn_sf_decide
   assign lookup_go      = is_lookup && lookup_result == DEC_GO;
   assign lookup_has_way = lookup_go && (hit || lookup_install);
   assign lookup_way     = table_allocate ? victim_way : hit_way;
+  assign lookup_ways    = table_allocate ? victim_onehot : hit_ways;
   assign victim_taken   = is_lookup && (lookup_install || lookup_backinv);
 
   // ==========================================================================
@@ -274,7 +308,7 @@ module cghn_sf_decide
     end
   end
 
-  assign scrub_ok = trk_sf_int_valid && !decide_claimed_d &&
+  assign scrub_ok = decide_int_offer_d && !decide_claimed_d &&
       (query_holders & ~trk_sf_int_quota_ok) == '0;
 
   // ==========================================================================
@@ -285,42 +319,42 @@ module cghn_sf_decide
 
   cghn_sf_update u_update (
       .update_entry    (select_entry),
-      .update_holders  (way_holders[select_way]),
-      .update_poisoned (way_poisoned[select_way]),
+      .update_holders  (select_holders),
+      .update_poisoned (select_poisoned),
       .update_change   (decide_op_d.update),
       .update_new_entry(update_new_entry)
   );
 
   // ==========================================================================
-  // New set and age
+  // New set and touched bits
   // ==========================================================================
 
-  way_vec_t touched_age;
-
   always_comb begin
-    touched_age = decide_age_d | (way_vec_t'(1) << lookup_way);
-    if (touched_age == '1) begin
-      touched_age = way_vec_t'(1) << lookup_way;
-    end
-  end
-
-  always_comb begin
-    decide_new_set_d = decide_set_d;
-    decide_new_age_d = decide_age_d;
+    decide_new_set_d     = decide_set_d;
+    decide_new_touched_d = decide_touched_d;
     case (decide_op_d.kind)
       OP_LOOKUP: begin
-        if (lookup_go && table_write && (hit || lookup_install)) begin
-          decide_new_set_d[lookup_way] = table_new_entry;
+        for (int w = 0; w < SF_WAYS; w++) begin
+          if (lookup_go && table_write && lookup_ways[w] && (hit || lookup_install)) begin
+            decide_new_set_d[w] = table_new_entry;
+          end
         end
         if (lookup_has_way) begin
-          decide_new_age_d = touched_age;
+          decide_new_touched_d = decide_touched_d | lookup_ways;
         end
       end
       OP_UPDATE: begin
-        decide_new_set_d[decide_op_d.way] = update_new_entry;
+        for (int w = 0; w < SF_WAYS; w++) begin
+          if (op_way_onehot[w]) begin
+            decide_new_set_d[w] = update_new_entry;
+          end
+        end
+        decide_new_touched_d = decide_touched_d | op_way_onehot;
       end
       OP_SCRUB_PROBE: begin
-        decide_new_age_d = '0;
+        if (scrub_ok) begin
+          decide_new_touched_d = '0;
+        end
       end
       OP_SCRUB_CLEAR: begin
         decide_new_set_d = clear_set;
@@ -333,12 +367,10 @@ module cghn_sf_decide
   end
 
   // Ways and lines that younger ops in the pipe must respect
-  assign decide_held_ways_d    = (lookup_has_way || (is_lookup && lookup_backinv)) ?
-      way_vec_t'(1) << lookup_way : '0;
-  assign decide_install_d = lookup_go && lookup_install;
-  assign decide_install_way_d = victim_way;
+  assign decide_held_ways_d = (lookup_has_way || (is_lookup && lookup_backinv)) ? lookup_ways : '0;
+  assign decide_install_ways_d = (lookup_go && lookup_install) ? victim_onehot : '0;
   assign decide_victim_claim_d = is_lookup && lookup_backinv;
-  assign decide_victim_tag_d = decide_set_d[victim_way].tag;
+  assign decide_victim_tag_d = victim_entry.tag;
   assign decide_set_claim_d = is_probe && scrub_ok;
 
   // ==========================================================================
@@ -378,9 +410,9 @@ module cghn_sf_decide
       sf_trk_dec.result = DEC_DONE;
       sf_trk_dec.way = decide_op_d.way;
       sf_trk_dec.owner_present = (select_entry.state == SF_UQ || select_entry.state == SF_OW) &&
-          !way_poisoned[select_way];
+          !select_poisoned;
       sf_trk_dec.owner = select_entry.owner;
-      sf_trk_dec.holders = way_holders[select_way];
+      sf_trk_dec.holders = select_holders;
       sf_trk_dec.old_state = select_entry.state;
     end
   end
@@ -392,17 +424,16 @@ module cghn_sf_decide
   // ==========================================================================
 
   assign sf_trk_backinv_valid = is_lookup && lookup_backinv;
-  assign sf_reg_backinv_event = sf_trk_backinv_valid;
 
   always_comb begin
     sf_trk_backinv         = '0;
     sf_trk_backinv.trk_idx = trk_sf_int_idx;
-    sf_trk_backinv.line    = {decide_set_d[victim_way].tag, op_set};
+    sf_trk_backinv.line    = {victim_entry.tag, op_set};
     sf_trk_backinv.set     = op_set;
     sf_trk_backinv.way     = victim_way;
     sf_trk_backinv.holders = victim_holders;
-    sf_trk_backinv.state   = decide_set_d[victim_way].state;
-    sf_trk_backinv.owner   = decide_set_d[victim_way].owner;
+    sf_trk_backinv.state   = victim_entry.state;
+    sf_trk_backinv.owner   = victim_entry.owner;
   end
 
   assign sf_scr_scrub_valid = is_probe && scrub_ok;

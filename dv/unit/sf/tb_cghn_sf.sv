@@ -15,6 +15,7 @@ module tb_cghn_sf;
   localparam int unsigned TAG_POOL = SF_WAYS + 4;
   localparam int unsigned LIVE_MAX = 24;
   localparam int unsigned CLASSES = 7;
+  localparam int unsigned VICTIM_ORDER_CHECKS = 7;
 
   // Entry classes seen by a lookup
   localparam int unsigned CLASS_INV = 0;
@@ -27,11 +28,13 @@ module tb_cghn_sf;
 
   // Victim tiers
   localparam int unsigned TIER_FREE = 0;
-  localparam int unsigned TIER_SC = 1;
-  localparam int unsigned TIER_UQ = 2;
-  localparam int unsigned TIER_OW = 3;
-  localparam int unsigned TIER_ROUND = 4;
-  localparam int unsigned TIER_NONE = 5;
+  localparam int unsigned TIER_SC_UNTOUCHED = 1;
+  localparam int unsigned TIER_UQ_UNTOUCHED = 2;
+  localparam int unsigned TIER_OW_UNTOUCHED = 3;
+  localparam int unsigned TIER_SC_TOUCHED = 4;
+  localparam int unsigned TIER_ANY = 5;
+  localparam int unsigned TIER_NONE = 6;
+  localparam int unsigned TIER_COUNT = 7;
 
   // Live transaction kinds of the tracker model
   localparam int unsigned LIVE_LOOKUP = 0;
@@ -54,6 +57,7 @@ module tb_cghn_sf;
     logic         walk_ack;
     logic         mem_rd_valid;
     logic         victim_owned;
+    logic         installed;
   } expect_t;
 
   typedef struct {
@@ -63,6 +67,7 @@ module tb_cghn_sf;
     logic        checked_result;
     dec_result_e wanted_result;
     err_e        wanted_err;
+    int          wanted_way;
   } pipe_t;
 
   typedef struct {
@@ -84,6 +89,7 @@ module tb_cghn_sf;
     int unsigned updates_in_pipe;
     logic        retire_after_update;
     cl_vec_t     scrub_holders[SF_WAYS];
+    int unsigned visible_cycle;
   } live_t;
 
   // ==========================================================================
@@ -156,31 +162,38 @@ module tb_cghn_sf;
   // Model state
   // ==========================================================================
 
-  sf_set_t     model_set           [ SF_SETS];
-  way_vec_t    model_age           [ SF_SETS];
+  sf_set_t     model_set           [   SF_SETS];
+  way_vec_t    model_touched       [   SF_SETS];
   way_t        model_round;
-  set_t        set_pool            [SET_POOL];
-  pipe_t       pipe                [       $];
-  history_t    history             [       $];
-  live_t       live                [LIVE_MAX];
+  set_t        set_pool            [  SET_POOL];
+  pipe_t       pipe                [         $];
+  history_t    history             [         $];
+  live_t       live                [  LIVE_MAX];
   int unsigned cycle;
   int unsigned errors;
   int unsigned issued;
-  int unsigned cell_count          [       8] [CLASSES];
-  int unsigned tier_count          [       6];
-  int unsigned result_count        [       5];
-  int unsigned slot_count          [       4];
-  int unsigned bypass_count        [       4];
-  int unsigned kind_count          [       5];
+  int unsigned cell_count          [         8] [CLASSES];
+  int unsigned tier_count          [TIER_COUNT];
+  int unsigned result_count        [         5];
+  int unsigned slot_count          [         4];
+  int unsigned bypass_count        [         4];
+  int unsigned kind_count          [         5];
   int unsigned backinv_count;
   int unsigned scrub_count;
   int unsigned deferred_count;
   int unsigned update_poison_count;
-  bank_t       bank_at             [       3];
-  logic        bank_valid_at       [       3];
-  set_t        set_at              [       2];
+  bank_t       bank_at             [         3];
+  logic        bank_valid_at       [         3];
+  set_t        set_at              [         2];
   cl_vec_t     fenced_next;
   logic        tracking;
+  logic        spawn_last;
+  logic        held_valid;
+  expect_t     held_want;
+  sf_op_t      held_op;
+  int          offer_forced;
+  int          wanted_way_next;
+  int unsigned order_checks;
 
   // ==========================================================================
   // Set model helpers
@@ -251,24 +264,21 @@ module tb_cghn_sf;
     result.walk_ack      = 1'b0;
     result.mem_rd_valid  = 1'b0;
     result.victim_owned  = 1'b0;
+    result.installed     = 1'b0;
     return result;
   endfunction
 
-  function automatic way_vec_t touched(way_vec_t age, way_t way);
-    way_vec_t result;
-    result = age | (way_vec_t'(1) << way);
-    if (result == '1) begin
-      result = way_vec_t'(1) << way;
-    end
-    return result;
+  function automatic way_vec_t touched(way_vec_t bits, way_t way);
+    return bits | (way_vec_t'(1) << way);
   endfunction
 
   // ==========================================================================
   // Victim order
   // ==========================================================================
 
+  // Groups in order, each searched from the round-robin pointer
   function automatic void choose_victim(
-      input sf_set_t set, input way_vec_t age, input way_vec_t pinned, output logic found,
+      input sf_set_t set, input way_vec_t touched_bits, input way_vec_t pinned, output logic found,
       output way_t way, output logic set_full, output int unsigned tier);
     logic candidate[SF_WAYS];
     logic healthy_pinned;
@@ -280,33 +290,29 @@ module tb_cghn_sf;
       candidate[w] = !pinned[w] && !poisoned_of(set[w]);
       if (pinned[w] && !poisoned_of(set[w])) healthy_pinned = 1'b1;
     end
-    for (int t = TIER_FREE; t <= TIER_OW && !found; t++) begin
-      for (int w = 0; w < SF_WAYS && !found; w++) begin
+    for (int t = TIER_FREE; t <= TIER_ANY && !found; t++) begin
+      for (int step = 0; step < SF_WAYS && !found; step++) begin
+        int   w;
         logic free;
+        logic sc;
         logic match;
+        w     = (int'(model_round) + step) % SF_WAYS;
         free  = set[w].state == SF_INV || (set[w].state == SF_SC && holders_of(set[w]) == '0);
+        sc    = !free && set[w].state == SF_SC;
         match = 1'b0;
         case (t)
-          TIER_FREE: match = free;
-          TIER_SC:   match = !free && set[w].state == SF_SC && !age[w];
-          TIER_UQ:   match = set[w].state == SF_UQ && !age[w];
-          TIER_OW:   match = set[w].state == SF_OW && !age[w];
-          default:   match = 1'b0;
+          TIER_FREE:         match = free;
+          TIER_SC_UNTOUCHED: match = sc && !touched_bits[w];
+          TIER_UQ_UNTOUCHED: match = set[w].state == SF_UQ && !touched_bits[w];
+          TIER_OW_UNTOUCHED: match = set[w].state == SF_OW && !touched_bits[w];
+          TIER_SC_TOUCHED:   match = sc;
+          default:           match = 1'b1;
         endcase
         if (candidate[w] && match) begin
           found = 1'b1;
           way   = way_t'(w);
           tier  = t;
         end
-      end
-    end
-    for (int step = 0; step < SF_WAYS && !found; step++) begin
-      int w;
-      w = (int'(model_round) + step) % SF_WAYS;
-      if (candidate[w]) begin
-        found = 1'b1;
-        way   = way_t'(w);
-        tier  = TIER_ROUND;
       end
     end
     set_full = !found && !healthy_pinned;
@@ -318,8 +324,8 @@ module tb_cghn_sf;
 
   function automatic void model_lookup(
       input sf_op_t op, input way_vec_t pinned, input logic claimed, input logic int_valid,
-      input trk_t int_idx, input cl_vec_t quota_ok, inout sf_set_t set, inout way_vec_t age,
-      output expect_t result);
+      input trk_t int_idx, input cl_vec_t quota_ok, inout sf_set_t set,
+      inout way_vec_t touched_bits, output expect_t result);
     cl_t          requester;
     tag_t         tag;
     logic         hit;
@@ -595,7 +601,7 @@ module tb_cghn_sf;
       logic        set_full;
       int unsigned tier;
       logic        internal_ok;
-      choose_victim(set, age, pinned, found, victim, set_full, tier);
+      choose_victim(set, touched_bits, pinned, found, victim, set_full, tier);
       tier_count[tier]++;
       way = victim;
       internal_ok = int_valid && (holders_of(set[victim]) & ~quota_ok) == '0;
@@ -648,12 +654,13 @@ module tb_cghn_sf;
       dec.data_expected    = 1'b0;
       dec.wb_write         = 1'b0;
     end else begin
-      result.has_way = hit || install;
+      result.has_way   = hit || install;
+      result.installed = install;
       if (write && result.has_way) begin
         set[way] = new_entry;
       end
       if (result.has_way) begin
-        age = touched(age, way);
+        touched_bits = touched(touched_bits, way);
       end
     end
     result.dec          = dec;
@@ -665,7 +672,7 @@ module tb_cghn_sf;
   // ==========================================================================
 
   function automatic void model_update(input sf_op_t op, inout sf_set_t set,
-                                       output expect_t result);
+                                       inout way_vec_t touched_bits, output expect_t result);
     sf_entry_t  entry;
     sf_entry_t  changed;
     sf_update_t change;
@@ -683,6 +690,7 @@ module tb_cghn_sf;
       changed = normalized(changed, poisoned_of(entry) && !change.set_state);
     end
     set[op.way]              = changed;
+    touched_bits             = touched(touched_bits, op.way);
     result                   = blank_expect();
     result.dec_valid         = 1'b1;
     result.dec.trk_idx       = op.trk_idx;
@@ -730,7 +738,7 @@ module tb_cghn_sf;
   function automatic void model_probe(input sf_op_t op, input way_vec_t pinned, input logic claimed,
                                       input logic int_valid, input trk_t int_idx,
                                       input cl_vec_t quota_ok, input sf_set_t set,
-                                      inout way_vec_t age, output expect_t result);
+                                      inout way_vec_t touched_bits, output expect_t result);
     cl_vec_t all_holders;
     result = blank_expect();
     all_holders = '0;
@@ -747,7 +755,7 @@ module tb_cghn_sf;
     end
     result.scrub_valid = int_valid && !claimed && (all_holders & ~quota_ok) == '0;
     result.deferred    = !result.scrub_valid;
-    age                = '0;
+    if (result.scrub_valid) touched_bits = '0;
   endfunction
 
   // ==========================================================================
@@ -830,6 +838,16 @@ module tb_cghn_sf;
     if (exp.data_expected && got.data_source !== exp.data_source) fail("data source");
   endtask
 
+  task automatic compare_memory_read(input expect_t want, input sf_op_t op);
+    if (sf_mem_rd_valid !== want.mem_rd_valid) begin
+      fail($sformatf("memory read valid %0b, expected %0b", sf_mem_rd_valid, want.mem_rd_valid));
+    end else if (want.mem_rd_valid &&
+                 (sf_mem_rd.trk_idx !== op.trk_idx || sf_mem_rd.line !== op.line)) begin
+      fail("memory read fields");
+    end
+  endtask
+
+  // Everything but the memory read leaves from the decision register.
   task automatic compare_outputs(input expect_t want, input sf_op_t op);
     compare_decision(want, op);
     if (sf_trk_backinv_valid !== want.backinv_valid) begin
@@ -851,12 +869,6 @@ module tb_cghn_sf;
       fail("scrub fields");
     end
     if (sf_fen_walk_ack !== want.walk_ack) fail("walk ack");
-    if (sf_mem_rd_valid !== want.mem_rd_valid) begin
-      fail($sformatf("memory read valid %0b, expected %0b", sf_mem_rd_valid, want.mem_rd_valid));
-    end else if (want.mem_rd_valid &&
-                 (sf_mem_rd.trk_idx !== op.trk_idx || sf_mem_rd.line !== op.line)) begin
-      fail("memory read fields");
-    end
   endtask
 
   // ==========================================================================
@@ -867,21 +879,50 @@ module tb_cghn_sf;
     return entry.decide_cycle >= issue_cycle && entry.set == set;
   endfunction
 
+  // A victim, an installed way or a queried way is never one that a live
+  // transaction holds, whether or not the tracker shows it yet.
+  task automatic check_held_ways(input set_t set, input expect_t want);
+    for (int i = 0; i < LIVE_MAX; i++) begin
+      if (live[i].valid && live[i].has_way && line_set(live[i].line) == set) begin
+        if ((want.installed || want.backinv_valid) && want.dec.way == live[i].way)
+          fail($sformatf("set %0d way %0d taken while a live transaction holds it", set, live[i].way
+               ));
+        if (want.scrub_valid && want.scrub.query[live[i].way])
+          fail($sformatf(
+               "set %0d way %0d queried while a live transaction holds it", set, live[i].way));
+      end
+    end
+  endtask
+
+  // Results of the op decided in the previous cycle
+  task automatic registered_step();
+    if (held_valid) begin
+      compare_outputs(held_want, held_op);
+    end else if (sf_trk_dec_valid || sf_trk_backinv_valid || sf_scr_scrub_valid ||
+                 sf_scr_deferred || sf_fen_walk_ack || sf_reg_backinv_event) begin
+      fail("registered output without an op decided in the previous cycle");
+    end
+    held_valid = 1'b0;
+  endtask
+
   task automatic decide_step();
     pipe_t    item;
     set_t     set;
     way_vec_t pinned;
     logic     line_claimed;
     logic     set_claimed;
+    logic     offer;
     expect_t  want;
     sf_set_t  set_value;
-    way_vec_t age_value;
+    way_vec_t touched_value;
     history_t record;
+    logic     spawn;
 
+    registered_step();
+    spawn      = spawn_last;
+    spawn_last = 1'b0;
     if (pipe.size() == 0 || pipe[0].issue_cycle + 2 != cycle) begin
-      if (sf_trk_dec_valid || sf_trk_backinv_valid || sf_scr_scrub_valid || sf_scr_deferred ||
-          sf_fen_walk_ack || sf_mem_rd_valid)
-        fail("output without an op in the decide stage");
+      if (sf_mem_rd_valid) fail("memory read without an op in the decide stage");
       return;
     end
     item         = pipe.pop_front();
@@ -900,28 +941,36 @@ module tb_cghn_sf;
     end
 
     if (u_dut.set_in_d !== model_set[set]) fail($sformatf("set %0d read value", set));
-    if (u_dut.age_in_d !== model_age[set]) fail($sformatf("set %0d age value", set));
+    if (u_dut.touched_in_d !== model_touched[set])
+      fail($sformatf("set %0d touched bits read", set));
 
-    set_value = model_set[set];
-    age_value = model_age[set];
+    // The internal entry of a spawn in the decision register is still offered.
+    offer         = trk_sf_int_valid && !spawn;
+    set_value     = model_set[set];
+    touched_value = model_touched[set];
     kind_count[item.op.kind]++;
     case (item.op.kind)
       OP_LOOKUP:
-      model_lookup(item.op, pinned, line_claimed || set_claimed, trk_sf_int_valid, trk_sf_int_idx,
-                   trk_sf_int_quota_ok, set_value, age_value, want);
-      OP_UPDATE: model_update(item.op, set_value, want);
+      model_lookup(item.op, pinned, line_claimed || set_claimed, offer, trk_sf_int_idx,
+                   trk_sf_int_quota_ok, set_value, touched_value, want);
+      OP_UPDATE: model_update(item.op, set_value, touched_value, want);
       OP_SCRUB_PROBE:
-      model_probe(item.op, pinned, set_claimed, trk_sf_int_valid, trk_sf_int_idx,
-                  trk_sf_int_quota_ok, set_value, age_value, want);
+      model_probe(item.op, pinned, set_claimed, offer, trk_sf_int_idx, trk_sf_int_quota_ok,
+                  set_value, touched_value, want);
       OP_SCRUB_CLEAR: model_clear(item.op, set_value, want);
       default: model_walk(item.op, set_value, want);
     endcase
 
-    compare_outputs(want, item.op);
+    compare_memory_read(want, item.op);
+    check_held_ways(set, want);
     if (u_dut.new_set_d !== set_value) fail($sformatf("set %0d written value", set));
-    if (u_dut.new_age_d !== age_value) fail($sformatf("set %0d age written", set));
-    model_set[set] = set_value;
-    model_age[set] = age_value;
+    if (u_dut.new_touched_d !== touched_value) fail($sformatf("set %0d touched bits written", set));
+    model_set[set]     = set_value;
+    model_touched[set] = touched_value;
+    held_valid         = 1'b1;
+    held_want          = want;
+    held_op            = item.op;
+    spawn_last         = want.backinv_valid || want.scrub_valid;
 
     if (item.checked_result && (want.dec.result !== item.wanted_result ||
                                 want.dec.err !== item.wanted_err)) begin
@@ -933,6 +982,13 @@ module tb_cghn_sf;
            item.wanted_result.name(),
            item.wanted_err
            ));
+    end
+    if (item.wanted_way >= 0) begin
+      order_checks++;
+      if (int'(want.dec.way) != item.wanted_way)
+        fail($sformatf(
+             "directed victim on set %0d: way %0d, wanted %0d", set, want.dec.way, item.wanted_way
+             ));
     end
 
     if (item.op.kind == OP_LOOKUP) result_count[want.dec.result]++;
@@ -977,24 +1033,26 @@ module tb_cghn_sf;
         ) == 0) begin
       slot = free_live();
       if (slot >= 0) begin
-        live[slot]         = '{default: '0};
-        live[slot].valid   = 1'b1;
-        live[slot].kind    = LIVE_LOOKUP;
-        live[slot].line    = item.op.line;
-        live[slot].way     = want.dec.way;
-        live[slot].has_way = 1'b1;
+        live[slot]               = '{default: '0};
+        live[slot].valid         = 1'b1;
+        live[slot].kind          = LIVE_LOOKUP;
+        live[slot].visible_cycle = cycle + 2;
+        live[slot].line          = item.op.line;
+        live[slot].way           = want.dec.way;
+        live[slot].has_way       = 1'b1;
       end
     end
     if (want.backinv_valid) begin
       slot = free_live();
       if (slot < 0) slot = 0;
-      live[slot]              = '{default: '0};
-      live[slot].valid        = 1'b1;
-      live[slot].kind         = LIVE_BACKINV;
-      live[slot].line         = want.backinv.line;
-      live[slot].way          = want.backinv.way;
-      live[slot].has_way      = 1'b1;
-      live[slot].owned_victim = want.victim_owned;
+      live[slot]               = '{default: '0};
+      live[slot].valid         = 1'b1;
+      live[slot].kind          = LIVE_BACKINV;
+      live[slot].visible_cycle = cycle + 2;
+      live[slot].line          = want.backinv.line;
+      live[slot].way           = want.backinv.way;
+      live[slot].has_way       = 1'b1;
+      live[slot].owned_victim  = want.victim_owned;
     end
     if (want.scrub_valid) begin
       slot = free_live();
@@ -1002,16 +1060,23 @@ module tb_cghn_sf;
       live[slot] = '{default: '0};
       live[slot].valid = 1'b1;
       live[slot].kind = LIVE_SCRUB;
+      live[slot].visible_cycle = cycle + 2;
       live[slot].line = line_t'(want.scrub.set);
       for (int w = 0; w < SF_WAYS; w++) live[slot].scrub_holders[w] = want.scrub.holders[w];
     end
   endtask
 
+  // The tracker shows a decision from the second cycle after the decide
+  // cycle, because the decision leaves from a register.
+  function automatic logic live_shown(int index);
+    return live[index].valid && live[index].visible_cycle <= cycle;
+  endfunction
+
   function automatic way_vec_t live_pins(set_t set);
     way_vec_t pins;
     pins = '0;
     for (int i = 0; i < LIVE_MAX; i++) begin
-      if (live[i].valid && live[i].has_way && line_set(live[i].line) == set)
+      if (live_shown(i) && live[i].has_way && line_set(live[i].line) == set)
         pins[live[i].way] = 1'b1;
     end
     return pins;
@@ -1088,8 +1153,10 @@ module tb_cghn_sf;
     end else if (pick < 86) begin
       int index;
       index = $urandom_range(0, LIVE_MAX - 1);
-      if (!live[index].valid || live[index].retire_after_update || !live[index].has_way ||
-          !sf_trk_bank_ready[set_bank(
+      if (!live_shown(
+              index
+          ) || live[index].retire_after_update || !live[index].has_way ||
+              !sf_trk_bank_ready[set_bank(
               line_set(live[index].line)
           )])
         return;
@@ -1131,7 +1198,9 @@ module tb_cghn_sf;
     end else if (pick < 95) begin
       int index;
       index = $urandom_range(0, LIVE_MAX - 1);
-      if (!live[index].valid || live[index].kind != LIVE_SCRUB || !sf_trk_bank_ready[set_bank(
+      if (!live_shown(
+              index
+          ) || live[index].kind != LIVE_SCRUB || !sf_trk_bank_ready[set_bank(
               set_t'(live[index].line)
           )])
         return;
@@ -1181,6 +1250,8 @@ module tb_cghn_sf;
       item.checked_result = checked;
       item.wanted_result  = wanted_result;
       item.wanted_err     = wanted_err;
+      item.wanted_way     = wanted_way_next;
+      wanted_way_next     = -1;
       pipe.push_back(item);
       issued++;
     end
@@ -1210,6 +1281,10 @@ module tb_cghn_sf;
     trk_sf_int_idx = trk_t'($urandom());
     trk_sf_int_quota_ok = ($urandom_range(0, 7) == 0) ?
         ~bit_of(cl_t'($urandom_range(0, N_CLUSTERS - 1))) : '1;
+    if (offer_forced >= 0) begin
+      trk_sf_int_valid    = offer_forced != 0;
+      trk_sf_int_quota_ok = '1;
+    end
     #1;
     decide_step();
   endtask
@@ -1262,9 +1337,10 @@ module tb_cghn_sf;
   // ==========================================================================
 
   task automatic directed_all_poisoned();
-    set_t set;
-    cl_t  fenced_cluster;
-    cl_t  healthy;
+    set_t     set;
+    cl_t      fenced_cluster;
+    cl_t      healthy;
+    way_vec_t freed;
     set            = set_pool[SET_POOL-1];
     fenced_cluster = cl_t'(N_CLUSTERS - 1);
     healthy        = '0;
@@ -1283,12 +1359,12 @@ module tb_cghn_sf;
     lookup(set, tag_t'(101), healthy, REQ_CLEAN_SHARED, '0, 1'b1, DEC_ERROR, ERR_POISON);
     // MakeInvalid clears the poison and frees the way.
     lookup(set, tag_t'(102), healthy, REQ_MAKE_INVALID, '0, 1'b1, DEC_GO, ERR_NONE);
-    lookup(set, tag_t'(201), healthy, REQ_READ_SHARED, way_vec_t'(1) << 2, 1'b1, DEC_PARK,
-           ERR_NONE);
+    idle(3);
+    freed = way_vec_t'(1) << model_way(line_of(set, 102));
+    lookup(set, tag_t'(201), healthy, REQ_READ_SHARED, freed, 1'b1, DEC_PARK, ERR_NONE);
     lookup(set, tag_t'(201), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
     // A pinned healthy way parks instead of failing.
-    lookup(set, tag_t'(202), healthy, REQ_READ_SHARED, way_vec_t'(1) << 2, 1'b1, DEC_PARK,
-           ERR_NONE);
+    lookup(set, tag_t'(202), healthy, REQ_READ_SHARED, freed, 1'b1, DEC_PARK, ERR_NONE);
     idle(3);
     fenced_next = '0;
     walk(set, bit_of(fenced_cluster), 1'b1);
@@ -1437,6 +1513,129 @@ module tb_cghn_sf;
     idle(4);
   endtask
 
+  // First way from the round-robin pointer in a mask
+  function automatic int next_round_way(way_vec_t mask);
+    for (int step = 0; step < SF_WAYS; step++) begin
+      int w;
+      w = (int'(model_round) + step) % SF_WAYS;
+      if (mask[w]) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic line_t line_of(set_t set, int unsigned tag);
+    return {tag_t'(tag), set};
+  endfunction
+
+  task automatic probe(input set_t set);
+    sf_op_t op;
+    op      = blank_op();
+    op.kind = OP_SCRUB_PROBE;
+    op.line = line_t'(set);
+    directed(op, 1'b0, DEC_GO, ERR_NONE);
+    idle(3);
+  endtask
+
+  // Victim groups in order: free, untouched SC, UQ and OW, touched SC, any.
+  // Each directed miss names the way it must take.
+  task automatic directed_victim_order();
+    set_t     set;
+    way_vec_t pins;
+    way_vec_t sc_ways;
+    int       way_p;
+    cl_t      cleaner;
+    sf_op_t   op;
+    cleaner      = cl_t'(N_CLUSTERS - 1);
+    offer_forced = 1;
+
+    // Every way UQ(0), then lines 0 and 1 SC and line 2 OW
+    set          = set_pool[4];
+    for (int w = 0; w < SF_WAYS; w++) begin
+      lookup(set, tag_t'(900 + w), cl_t'(0), REQ_READ_UNIQUE, '0, 1'b1, DEC_GO, ERR_NONE);
+    end
+    for (int l = 0; l < 2; l++) begin
+      lookup(set, tag_t'(900 + l), cl_t'(1), REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+      lookup(set, tag_t'(900 + l), cleaner, REQ_CLEAN_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    end
+    lookup(set, tag_t'(902), cl_t'(1), REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+
+    // A sent probe clears every touched bit, and a hit sets one again.
+    probe(set);
+    lookup(set, tag_t'(900), cl_t'(2 % N_CLUSTERS), REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+
+    // Untouched SC first
+    wanted_way_next = model_way(line_of(set, 901));
+    lookup(set, tag_t'(950), cl_t'(3 % N_CLUSTERS), REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+
+    // Untouched UQ before touched SC, once the other UQ lines are hit again
+    for (int l = 4; l < SF_WAYS; l++) begin
+      lookup(set, tag_t'(900 + l), cl_t'(0), REQ_READ_UNIQUE, '0, 1'b1, DEC_GO, ERR_NONE);
+    end
+    idle(3);
+    wanted_way_next = model_way(line_of(set, 903));
+    lookup(set, tag_t'(951), cl_t'(3 % N_CLUSTERS), REQ_READ_SHARED, '0, 1'b1, DEC_PARK, ERR_NONE);
+    idle(3);
+
+    // Untouched OW next, with the UQ victim held by its back-invalidation
+    pins = way_vec_t'(1) << model_way(line_of(set, 903));
+    wanted_way_next = model_way(line_of(set, 902));
+    lookup(set, tag_t'(951), cl_t'(3 % N_CLUSTERS), REQ_READ_SHARED, pins, 1'b1, DEC_PARK,
+           ERR_NONE);
+    idle(3);
+
+    // Touched SC before touched UQ and OW
+    pins = pins | (way_vec_t'(1) << model_way(line_of(set, 902)));
+    wanted_way_next = model_way(line_of(set, 900));
+    lookup(set, tag_t'(951), cl_t'(3 % N_CLUSTERS), REQ_READ_SHARED, pins, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+
+    // Only touched owned lines are left: round-robin order from the pointer
+    wanted_way_next = next_round_way(~pins);
+    lookup(set, tag_t'(952), cl_t'(3 % N_CLUSTERS), REQ_READ_SHARED, pins, 1'b1, DEC_PARK,
+           ERR_NONE);
+    idle(3);
+
+    // A set of touched SC lines
+    set = set_pool[1];
+    for (int w = 0; w < SF_WAYS; w++) begin
+      lookup(set, tag_t'(1000 + w), cl_t'(0), REQ_READ_UNIQUE, '0, 1'b1, DEC_GO, ERR_NONE);
+      lookup(set, tag_t'(1000 + w), cl_t'(1), REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+      lookup(set, tag_t'(1000 + w), cleaner, REQ_CLEAN_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    end
+    idle(3);
+
+    // A deferred probe keeps the touched bits, so the miss takes the way at
+    // the pointer.
+    offer_forced = 0;
+    probe(set);
+    offer_forced = 1;
+    wanted_way_next = next_round_way('1);
+    lookup(set, tag_t'(1100), cl_t'(2 % N_CLUSTERS), REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+
+    // After a sent probe, an update op touches the way at the pointer, so
+    // the miss passes over it to the next untouched SC way.
+    probe(set);
+    way_p   = int'(model_round);
+    op      = blank_op();
+    op.kind = OP_UPDATE;
+    op.line = {model_set[set][way_p].tag, set};
+    op.way  = way_t'(way_p);
+    directed(op, 1'b0, DEC_DONE, ERR_NONE);
+    idle(3);
+    sc_ways = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      sc_ways[w] = model_set[set][w].state == SF_SC && w != way_p;
+    end
+    wanted_way_next = next_round_way(sc_ways);
+    lookup(set, tag_t'(1101), cl_t'(2 % N_CLUSTERS), REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(4);
+    offer_forced = -1;
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1452,9 +1651,14 @@ module tb_cghn_sf;
     cycle = 0;
     issued = 0;
     model_round = '0;
+    spawn_last = 1'b0;
+    held_valid = 1'b0;
+    offer_forced = -1;
+    wanted_way_next = -1;
+    order_checks = 0;
     for (int s = 0; s < SF_SETS; s++) begin
       model_set[s] = '0;
-      model_age[s] = '0;
+      model_touched[s] = '0;
     end
     for (int i = 0; i < LIVE_MAX; i++) live[i] = '{default: '0};
     for (int i = 0; i < 3; i++) begin
@@ -1492,6 +1696,7 @@ module tb_cghn_sf;
     directed_all_poisoned();
     directed_owned_lines();
     directed_table_sweep();
+    directed_victim_order();
 
     tracking = 1'b1;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
@@ -1516,7 +1721,7 @@ module tb_cghn_sf;
         end
       end
     end
-    for (int t = 0; t < 6; t++)
+    for (int t = 0; t < TIER_COUNT; t++)
     if (tier_count[t] == 0) begin
       $display("tb_cghn_sf: victim tier %0d not reached", t);
       missing = 1'b1;
@@ -1533,14 +1738,20 @@ module tb_cghn_sf;
     end
     if (backinv_count == 0 || scrub_count == 0 || deferred_count == 0 || update_poison_count == 0)
       missing = 1'b1;
+    if (order_checks != VICTIM_ORDER_CHECKS) begin
+      $display("tb_cghn_sf: %0d directed victims checked, expected %0d", order_checks,
+               VICTIM_ORDER_CHECKS);
+      missing = 1'b1;
+    end
     if (missing) fail("coverage goals missed");
 
     $display("tb_cghn_sf: %0d ops, %0d back-invalidations, %0d scrubs, %0d deferred", issued,
              backinv_count, scrub_count, deferred_count);
     $display("tb_cghn_sf: results go %0d error %0d park %0d retry %0d", result_count[DEC_GO],
              result_count[DEC_ERROR], result_count[DEC_PARK], result_count[DEC_RETRY]);
-    $display("tb_cghn_sf: victim tiers %0d %0d %0d %0d %0d none %0d", tier_count[0], tier_count[1],
-             tier_count[2], tier_count[3], tier_count[4], tier_count[5]);
+    $display("tb_cghn_sf: victim tiers %0d %0d %0d %0d %0d %0d none %0d, %0d directed victims",
+             tier_count[0], tier_count[1], tier_count[2], tier_count[3], tier_count[4],
+             tier_count[5], tier_count[6], order_checks);
     if (errors == 0) begin
       $display("PASS tb_cghn_sf");
     end else begin
