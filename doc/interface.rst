@@ -450,15 +450,30 @@ The following rules complete the table.
 8.4 Allocation and back-invalidation
 ------------------------------------
 
-A request that misses allocates a way. The victim is an invalid way, then a
-not recently used way in SC, then UQ, then OW, then any way in round-robin
-order. A way that a live transaction uses is never a victim, nor is a
-poisoned way. An SC victim is replaced at once and its holders get
-SnpCleanInvalid. A UQ or OW victim stays in its way until its holders have
-answered SnpCleanInvalid and any dirty data is on its way to memory. The
-request waits meanwhile. If the owner of such a victim is fenced before it
-answers, the victim stays in its way as poisoned, and the request takes
-another way.
+A request that misses allocates a way. Each way carries a touched flag,
+which is set by a request that hits or allocates the way and by the end of a
+transaction that changes the way. A scrub probe of the set that is sent
+clears the flags of every way of the set. A way that a live transaction uses
+is never a victim, nor is a poisoned way. The victim is taken from the first
+group in the table below that has such a way, and within a group the ways
+are taken in round-robin order.
+
+=====  ============================================================
+Group  Ways
+=====  ============================================================
+1      INV, or SC with no holder that is not fenced
+2      SC, not touched
+3      UQ, not touched
+4      OW, not touched
+5      SC, touched
+6      any other way
+=====  ============================================================
+
+An SC victim is replaced at once and its holders get SnpCleanInvalid. A UQ
+or OW victim stays in its way until its holders have answered
+SnpCleanInvalid and any dirty data is on its way to memory. The request
+waits meanwhile. If the owner of such a victim is fenced before it answers,
+the victim stays in its way as poisoned, and the request takes another way.
 
 The clusters see a back-invalidation as a SnpCleanInvalid for a line that
 nobody requested. The line stays locked until it ends, so a request for it

@@ -59,8 +59,9 @@ Cycle  Stage     Work
 1      check     parity, opcode, offset, quarter, fence, ID in use, FIFO write
 2      admit     op arbiter, entry allocation, hazard CAM, array address to the macro
 3      read      array data, tag compare on every way, bypass select, write-table compare
-4      decide    protocol table, victim choice, new set value, AR output register loaded
-5      issue     ``arvalid`` high
+4      decide    protocol table, victim choice, new set value, memory read to the AR
+                 register, decision register loaded
+5      write     set written, decision and spawns to the tracker, ``arvalid`` high
 =====  ========  ===================================================================
 
 Under load a request also waits in its cluster FIFO for admission. The
@@ -85,7 +86,7 @@ Message                            Handshake    Meaning
 =================================  ===========  ===========================================================
 ``ing_trk_req``                    valid/ready  head of a cluster's request FIFO, popped at admission
 ``trk_sf_op``                      bank ready   one snoop filter op a cycle, only into a bank that is ready
-``sf_trk_dec``                     event        decide result of an op, in its decide cycle
+``sf_trk_dec``                     event        decide result of an op, in the cycle after its decide cycle
 ``sf_trk_backinv``                 event        back-invalidation spawned into the offered internal entry
 ``sf_scr_scrub``                   event        scrub transaction spawned into the offered internal entry
 ``sf_mem_rd``                      event        memory read from the decide stage, loads the AR register
@@ -104,26 +105,72 @@ Message                            Handshake    Meaning
 
 Each of the four banks holds SF_SETS/4 rows, and a row is one whole set of
 SF_WAYS entries (32 bits each at the default: 2 state, 21 tag, 6 presence,
-3 owner). A separate one-port array holds one not-recently-used bit per way.
-Both are one-port without a write mask, so every op reads the whole set and
-writes the whole set, taking a read slot and a later write slot of its bank.
+3 owner). A separate one-port array holds one touched bit per way. Both are
+one-port without a write mask, so every op reads the whole set and writes
+the whole set, taking a read slot and a later write slot of its bank.
 
 The tracker's op arbiter issues at most one op a cycle, in the priority order
 update, replay, new request, fence walk, scrub probe, and skips a candidate
 whose bank has no free slot. A fence walk or scrub probe that has waited eight
 cycles goes ahead of new requests, so that steady request traffic cannot hold
 background work off. The init walk runs inside the snoop filter before
-any other op. Because the read of an op may come before the write of an
-older op to the same set, the decide stage takes the newest set value from
-the ops ahead of it in the pipe. Back-to-back ops on one set therefore need
-no stall.
+any other op.
+
+An op passes the four stages below. The suffix names the stage in signal
+names.
+
+======  ======  ===============================================================
+Stage   Suffix  Work
+======  ======  ===============================================================
+issue   ``_i``  bank read of the set and its touched bits
+read    ``_r``  array data, bypass from the write stage, tag compare
+decide  ``_d``  bypass from the write stage, protocol table, victim choice, new
+                set and touched bits, memory read, decision register loaded
+write   ``_w``  bank write, decision and spawns leave the filter
+======  ======  ===============================================================
+
+Because the read of an op may come before the write of an older op to the
+same set, the newest set value is taken from the op in the write stage, in
+the read stage and again in the decide stage. The whole read-modify-write of
+a set is done in the decide cycle, so back-to-back ops on one set need no
+stall.
+
+The decide stage's results for the other units are registered and leave the
+filter in the write stage: the decision, the back-invalidation and scrub
+spawns, the deferred probe, the walk acknowledge and the back-invalidation
+event. The register keeps the tracker's entry update and the event counter
+out of the decide cycle. The memory read alone leaves in the decide stage
+and loads the AR register, so that the miss latency is not lengthened. The
+tracker sees the decision of such a read one cycle after the read, and the
+read cannot complete before the entry has entered its run phase.
 
 A lookup records its set and way at the decide stage, and that way stays
 pinned until the transaction retires. The tracker passes the pinned ways of
-a set with every op, and the decide stage adds the ways held by older ops in
-the pipe. Back-invalidation and scrub entries are created in the decide
-stage, so every op there also compares its line with lines claimed by older
-ops in the pipe and is retried behind the claimer on a match.
+a set with every op, taken at issue, and shows a decision from the second
+cycle after its decide cycle. An op therefore adds the ways held by older ops
+that decided in its issue cycle or later. Those ops are in the write stage
+while it is in the read or the decide stage, and their held ways are merged
+there. An op that decided in the cycle before the issue cycle writes its bank
+in the issue cycle, so no op of its set can be issued then.
+
+Back-invalidation and scrub entries are created from the decide stage, so
+every op there also compares its line with the lines claimed by older ops in
+the write stage and is retried behind the claimer on a match. The same bank
+slot covers the claims that the tracker's hazard CAM does not show yet.
+
+A spawn takes the internal entry that the tracker offers in the decide
+cycle. The tracker allocates that entry at the end of the write stage and
+offers it until then, so the decide stage treats the offer as absent while a
+spawn is in the decision register. A lookup that needs a back-invalidation
+then parks and a scrub probe is deferred, as when no entry is free. The
+spawned entry's retirement wakes the parked lookup.
+
+The touched bit of a way is set by a lookup that hits or installs the way
+and by an update op on it. A scrub probe that spawns its scrub clears every
+touched bit of its set, and a deferred probe leaves them. The victim order
+built on these bits is given in the interface specification (section 8.4).
+Each group is searched from a round-robin pointer, which is shared by all
+sets and moves past the way taken by every allocation and back-invalidation.
 
 5 Tracker ordering and forward progress
 =======================================
