@@ -257,8 +257,15 @@ The read-stage compare is LOST_ENTRIES equality compares of 32 bits on
 flopped inputs. The decide stage gets only flopped hit, full and room bits,
 so the table adds one OR in front of the protocol table's poisoned input.
 The move adds a lowest-one pick over the poisoned and unpinned ways, in
-parallel with the victim tiers, and one way mux behind them. At the default
-build the table is 16 entries of 36 bits and 32 equality compares.
+parallel with the victim tiers, and one way mux behind them. The move and
+the MakeInvalid clear arrive late in the decide cycle, so the table forms the
+possible next counts and flags from flops and the late signals only select
+one, and the lowest free entry loads the moved line every cycle while only
+its valid bit waits for the move. At the default build the table is 16
+entries of 36 bits and 32 equality compares. Synthesis of the snoop filter
+alone at the 3.0 ns clock, with the port delays of the block's constraints
+and before placement, leaves 211 ps on its worst path, which ends at the
+table's count.
 
 5 Tracker ordering and forward progress
 =======================================
