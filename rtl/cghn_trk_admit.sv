@@ -225,6 +225,7 @@ module cghn_trk_admit
   trk_vec_t scrub_hit;
   trk_vec_t pred_hit;
   trk_t     pred_idx;
+  trk_vec_t lookup_self;
   way_vec_t lookup_pinned;
   way_vec_t probe_pinned;
   logic     lookup_hit;
@@ -259,11 +260,17 @@ module cghn_trk_admit
     end
   end
 
+  // A replay leaves its own way out of its pinned ways, because a way taken
+  // over from a retired back-invalidation is empty and the replay may have
+  // to allocate it. Pinned against itself, the replay would park holding the
+  // way, and parked holders can take every way of a set for good.
+  assign lookup_self = sel_replay ? trk_vec_t'(1) << replay_head.trk_idx : '0;
+
   always_comb begin
     lookup_pinned = '0;
     probe_pinned  = '0;
     for (int i = 0; i < TRK_DEPTH; i++) begin
-      if (set_equal[i] && entry_way_valid[i]) begin
+      if (set_equal[i] && entry_way_valid[i] && !lookup_self[i]) begin
         lookup_pinned[entry_way[i]] = 1'b1;
       end
       if (probe_set_equal[i] && entry_way_valid[i]) begin

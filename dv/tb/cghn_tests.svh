@@ -1545,6 +1545,8 @@
     pass();
   endtask
 
+  `include "cghn_tests_hang.svh"
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -1579,6 +1581,7 @@
       "case_sfpipe_claim_window":      test_case_sfpipe_claim_window();
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
       "stale_bits":                    test_stale_bits();
+      "case_hang_inherited_way":       test_case_hang_inherited_way();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -1,0 +1,69 @@
+// ============================================================================
+// cghn_tests_hang.svh : directed cases of snoop filter way hand-off
+// ============================================================================
+
+  // ==========================================================================
+  // Inherited way
+  // ==========================================================================
+
+  // Poisons every way of a set but the first tag's, through a fenced owner
+  task automatic poison_other_ways(int set, int fenced, int prober);
+    int ticket;
+    cl[fenced].cache_lines = 16 * SF_WAYS;
+    for (int tag = 1; tag < SF_WAYS; tag++) begin
+      do_request(fenced, REQ_READ_UNIQUE, line_at(set, tag), END_DATA, GRANT_UC, 1'b1);
+    end
+    cl[fenced].silent = 1'b1;
+    ticket = cl[prober].read_shared(line_at(set, 1));
+    wait_done(prober, ticket);
+    expect_result(prober, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(fenced);
+    wait_walk_done();
+  endtask
+
+  // A read of line A chains behind the back-invalidation of A and inherits
+  // its emptied way. Every other way of the set is poisoned, so that way is
+  // the only one that the read of A, and after it the read of B, can take.
+  task automatic test_case_hang_inherited_way();
+    int        fenced;
+    int        owner;
+    int        read_a;
+    int        read_b;
+    int        set;
+    line_key_t line_a;
+    line_key_t line_b;
+    longint    start;
+    need_clusters(2);
+    fenced = last_cluster();
+    owner  = 0;
+    set    = 90;
+    line_a = line_at(set, 0);
+    line_b = line_at(set, SF_WAYS);
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+    poison_other_ways(set, fenced, owner);
+
+    // A dirty in the last healthy way
+    do_request(owner, REQ_READ_UNIQUE, line_a, END_DATA, GRANT_UC, 1'b1);
+
+    // The read of B back-invalidates A, whose memory write is held so that
+    // the read of A is admitted behind the back-invalidation
+    u_mem.w_ready_pct = 0;
+    read_b = cl[owner].read_shared(line_b);
+    start  = cycle;
+    while (cl[owner].state_of(line_a) != CL_I) begin
+      cycles(1);
+      if (cycle - start > 2000) fail("A not back-invalidated");
+    end
+    read_a = cl[owner].read_shared(line_a);
+    cycles(100);
+    u_mem.w_ready_pct = 100;
+
+    wait_done(owner, read_a);
+    wait_done(owner, read_b);
+    expect_result(owner, read_a, END_DATA, GRANT_UC);
+    expect_result(owner, read_b, END_DATA, GRANT_UC);
+    wait_idle(all_but(fenced));
+    wait_quiet();
+    pass();
+  endtask
