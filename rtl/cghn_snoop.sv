@@ -37,10 +37,12 @@ module cghn_snoop
   // Sizes
   // ==========================================================================
 
-  localparam int QUEUE_DEPTH = 4;
   localparam int SCR_ROWS = INT_DEPTH;
   localparam int SCR_ENTRIES = SCR_ROWS * SF_WAYS;
   localparam int SCR_ENTRY_W = $clog2(SCR_ENTRIES);
+  localparam int ROW_INDEX_W = $clog2(SCR_ROWS);
+  localparam int ENTRIES = TRK_DEPTH + SCR_ENTRIES;
+  localparam int ENTRY_INDEX_W = $clog2(ENTRIES);
   localparam int IDENT_W = TRK_W + WAY_W;
 
   typedef logic [IDENT_W-1:0] ident_t;
@@ -50,88 +52,118 @@ module cghn_snoop
   // ==========================================================================
 
   // Input registers
-  logic                          trk_in_valid_q;
-  snp_req_t                      trk_in_q;
-  logic                          scr_in_valid_q;
-  snp_req_t                      scr_in_q;
+  logic                            trk_in_valid_q;
+  snp_req_t                        trk_in_q;
+  logic                            scr_in_valid_q;
+  snp_req_t                        scr_in_q;
 
   // Accept
-  cl_vec_t                       cluster_dead;
-  cl_vec_t                       port_ready;
-  cl_vec_t                       trk_send;
-  cl_vec_t                       scr_send;
-  logic                          trk_room;
-  logic                          scr_room;
-  logic        [   SCR_ROWS-1:0] row_live;
-  logic        [   SCR_ROWS-1:0] row_match;
-  logic        [   SCR_ROWS-1:0] row_free_first;
-  logic        [   SCR_ROWS-1:0] row_select;
-  logic                          row_ok;
-  logic                          trk_ready;
-  logic                          scr_ready;
-  logic        [            1:0] source_req;
-  logic        [            1:0] source_gnt;
-  logic                          source_gnt_index;
-  logic                          trk_take;
-  logic                          scr_take;
-  snp_req_t                      take_req;
-  cl_vec_t                       take_send;
-  cl_vec_t                       take_dead;
-  cl_vec_t                       port_push;
+  cl_vec_t                         cluster_dead;
+  cl_vec_t                         trk_send;
+  cl_vec_t                         scr_send;
+  logic        [     SCR_ROWS-1:0] row_live;
+  logic        [     SCR_ROWS-1:0] row_match;
+  logic        [     SCR_ROWS-1:0] row_free_first;
+  logic                            row_free_found;
+  // Only the one-hot form of the free row is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic        [  ROW_INDEX_W-1:0] row_free_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [     SCR_ROWS-1:0] row_select;
+  logic                            row_ok;
+  logic                            trk_ready;
+  logic                            scr_ready;
+  logic        [              1:0] source_req;
+  logic        [              1:0] source_gnt;
+  logic                            source_gnt_index;
+  logic                            trk_take;
+  logic                            scr_take;
+  cl_vec_t                         take_targets;
+  cl_vec_t                         take_dead;
+
+  // Send ports
+  snp_req_t                        entry_payload        [    ENTRIES];
+  logic        [      ENTRIES-1:0] port_unsent          [ N_CLUSTERS];
+  logic        [      ENTRIES-1:0] port_sent            [ N_CLUSTERS];
 
   // Responses
-  cl_vec_t                       resp_snoop;
-  cl_vec_t                       resp_data;
-  cl_state_e                     resp_state           [ N_CLUSTERS];
-  cl_vec_t                       resp_accepted;
-  cl_vec_t                       resp_bad;
-  ident_t                        resp_ident           [ N_CLUSTERS];
+  cl_vec_t                         resp_snoop;
+  cl_vec_t                         resp_data;
+  cl_state_e                       resp_state           [ N_CLUSTERS];
+  cl_vec_t                         resp_accepted;
+  cl_vec_t                         resp_bad;
+  ident_t                          resp_ident           [ N_CLUSTERS];
 
   // Tracker entries
-  way_t                          trk_way_q            [  TRK_DEPTH];
-  logic        [  TRK_DEPTH-1:0] trk_alloc;
-  logic        [  TRK_DEPTH-1:0] trk_report;
-  logic        [  TRK_DEPTH-1:0] trk_live;
-  logic        [  TRK_DEPTH-1:0] trk_complete;
-  cl_vec_t                       trk_hit              [  TRK_DEPTH];
-  cl_vec_t                       trk_accept           [  TRK_DEPTH];
-  cl_vec_t                       trk_expire           [  TRK_DEPTH];
-  cl_vec_t                       trk_invalid          [  TRK_DEPTH];
-  cl_vec_t                       trk_kept             [  TRK_DEPTH];
-  cl_vec_t                       trk_timed_out        [  TRK_DEPTH];
-  cl_vec_t                       trk_data_from        [  TRK_DEPTH];
-  logic        [  TRK_DEPTH-1:0] trk_bad;
+  way_t                            trk_way_q            [  TRK_DEPTH];
+  snp_op_e                         trk_op_q             [  TRK_DEPTH];
+  line_t                           trk_line_q           [  TRK_DEPTH];
+  cl_vec_t                         trk_unsent           [  TRK_DEPTH];
+  cl_vec_t                         trk_sent             [  TRK_DEPTH];
+  logic        [    TRK_DEPTH-1:0] trk_alloc;
+  logic        [    TRK_DEPTH-1:0] trk_report;
+  logic        [    TRK_DEPTH-1:0] trk_live;
+  logic        [    TRK_DEPTH-1:0] trk_complete;
+  cl_vec_t                         trk_hit              [  TRK_DEPTH];
+  cl_vec_t                         trk_accept           [  TRK_DEPTH];
+  cl_vec_t                         trk_expire           [  TRK_DEPTH];
+  cl_vec_t                         trk_invalid          [  TRK_DEPTH];
+  cl_vec_t                         trk_kept             [  TRK_DEPTH];
+  cl_vec_t                         trk_timed_out        [  TRK_DEPTH];
+  cl_vec_t                         trk_data_from        [  TRK_DEPTH];
+  logic        [    TRK_DEPTH-1:0] trk_bad;
 
   // Scrub rows and entries
-  trk_t                          row_trk_q            [   SCR_ROWS];
-  logic        [SCR_ENTRIES-1:0] scr_alloc;
-  logic        [SCR_ENTRIES-1:0] scr_report;
-  logic        [SCR_ENTRIES-1:0] scr_live;
-  logic        [SCR_ENTRIES-1:0] scr_complete;
-  cl_vec_t                       scr_hit              [SCR_ENTRIES];
-  cl_vec_t                       scr_accept           [SCR_ENTRIES];
-  cl_vec_t                       scr_expire           [SCR_ENTRIES];
-  cl_vec_t                       scr_invalid          [SCR_ENTRIES];
-  cl_vec_t                       scr_kept             [SCR_ENTRIES];
-  cl_vec_t                       scr_timed_out        [SCR_ENTRIES];
-  cl_vec_t                       scr_data_from        [SCR_ENTRIES];
-  logic        [SCR_ENTRIES-1:0] scr_bad;
+  trk_t                            row_trk_q            [   SCR_ROWS];
+  line_t                           scr_line_q           [SCR_ENTRIES];
+  cl_vec_t                         scr_unsent           [SCR_ENTRIES];
+  cl_vec_t                         scr_sent             [SCR_ENTRIES];
+  logic        [  SCR_ENTRIES-1:0] scr_alloc;
+  logic        [  SCR_ENTRIES-1:0] scr_report;
+  logic        [  SCR_ENTRIES-1:0] scr_live;
+  logic        [  SCR_ENTRIES-1:0] scr_complete;
+  cl_vec_t                         scr_hit              [SCR_ENTRIES];
+  cl_vec_t                         scr_accept           [SCR_ENTRIES];
+  cl_vec_t                         scr_expire           [SCR_ENTRIES];
+  cl_vec_t                         scr_invalid          [SCR_ENTRIES];
+  cl_vec_t                         scr_kept             [SCR_ENTRIES];
+  cl_vec_t                         scr_timed_out        [SCR_ENTRIES];
+  cl_vec_t                         scr_data_from        [SCR_ENTRIES];
+  logic        [  SCR_ENTRIES-1:0] scr_bad;
 
   // Results
-  logic        [  TRK_DEPTH-1:0] trk_gnt;
-  trk_t                          trk_gnt_index;
-  logic                          trk_result_load;
-  snp_result_t                   trk_result_s0;
-  cl_vec_t                       trk_result_data_from;
-  logic        [SCR_ENTRIES-1:0] scr_gnt;
-  logic        [SCR_ENTRY_W-1:0] scr_gnt_index;
-  logic                          scr_result_load;
-  snp_result_t                   scr_result_s0;
-  cl_vec_t                       scr_result_data_from;
+  logic        [    TRK_DEPTH-1:0] trk_gnt;
+  trk_t                            trk_gnt_index;
+  logic                            trk_result_load;
+  snp_result_t                     trk_result_s0;
+  cl_vec_t                         trk_result_data_from;
+  cl_t                             trk_result_source;
+  // The source index alone is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                            trk_source_found;
+  (* unused *)cl_vec_t                         trk_source_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  SCR_ENTRIES-1:0] scr_gnt;
+  logic        [  SCR_ENTRY_W-1:0] scr_gnt_index;
+  logic                            scr_result_load;
+  snp_result_t                     scr_result_s0;
+  cl_vec_t                         scr_result_data_from;
+  cl_t                             scr_result_source;
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                            scr_source_found;
+  (* unused *)cl_vec_t                         scr_source_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Timeout and syndromes
-  cl_vec_t                       timeout_event;
-  ident_t                        timeout_ident;
+  logic        [      ENTRIES-1:0] entry_expiring;
+  // The index of the first expiring entry is enough.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic        [      ENTRIES-1:0] expiring_onehot;
+  (* unused *)logic                            expiring_found;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ENTRY_INDEX_W-1:0] expiring_index;
+  cl_vec_t                         timeout_event;
+  ident_t                          timeout_ident;
 
   // ==========================================================================
   // Input registers
@@ -171,32 +203,35 @@ module cghn_snoop
   // ==========================================================================
 
   // A target that is fenced or not joined gets no snoop and is completed at
-  // once as timed out.
+  // once as timed out. The other targets are sent by their own ports, so a
+  // request never waits for a cluster's credits.
   assign cluster_dead = fen_all_fenced | ~fen_all_active;
   assign trk_send     = trk_in_q.targets & ~cluster_dead;
   assign scr_send     = scr_in_q.targets & ~cluster_dead;
-  assign trk_room     = (trk_send & ~port_ready) == '0;
-  assign scr_room     = (scr_send & ~port_ready) == '0;
 
   // Scrub row of the request's entry, or the first free row
   always_comb begin
-    row_free_first = '0;
-    for (int k = SCR_ROWS - 1; k >= 0; k--) begin
+    for (int k = 0; k < SCR_ROWS; k++) begin
       row_live[k]  = scr_live[k*SF_WAYS+:SF_WAYS] != '0;
       row_match[k] = row_live[k] && row_trk_q[k] == scr_in_q.trk_idx;
-      if (!row_live[k]) begin
-        row_free_first = '0;
-        row_free_first[k] = 1'b1;
-      end
     end
   end
 
+  cghn_first_one #(
+      .N(SCR_ROWS)
+  ) u_row_free (
+      .first_vector(~row_live),
+      .first_found (row_free_found),
+      .first_onehot(row_free_first),
+      .first_index (row_free_index)
+  );
+
   assign row_select = (row_match != '0) ? row_match : row_free_first;
-  assign row_ok     = row_select != '0;
+  assign row_ok     = (row_match != '0) || row_free_found;
 
   // A tracker request whose index still has a result to report waits for it.
-  assign trk_ready  = trk_in_valid_q && trk_room && !trk_live[trk_in_q.trk_idx];
-  assign scr_ready  = scr_in_valid_q && scr_room && row_ok;
+  assign trk_ready  = trk_in_valid_q && !trk_live[trk_in_q.trk_idx];
+  assign scr_ready  = scr_in_valid_q && row_ok;
 
   // Source arbitration, bit 0 tracker and bit 1 scrubber
   assign source_req = {scr_ready, trk_ready};
@@ -214,34 +249,69 @@ module cghn_snoop
 
   assign trk_take  = source_gnt[0];
   assign scr_take  = source_gnt[1];
-  assign take_req  = source_gnt_index ? scr_in_q : trk_in_q;
-  assign take_send = scr_take ? scr_send : trk_send;
-  assign take_dead = take_req.targets & cluster_dead;
-  assign port_push = (trk_take || scr_take) ? take_send : '0;
+  assign take_targets = source_gnt_index ? scr_in_q.targets : trk_in_q.targets;
+  assign take_dead    = take_targets & cluster_dead;
 
   // ==========================================================================
-  // Cluster ports
+  // Send ports
   // ==========================================================================
+
+  // Entries 0 to TRK_DEPTH-1 are the tracker's, the scrub entries follow.
+  always_comb begin
+    for (int r = 0; r < TRK_DEPTH; r++) begin
+      entry_payload[r]         = '0;
+      entry_payload[r].trk_idx = trk_t'(r);
+      entry_payload[r].way     = trk_way_q[r];
+      entry_payload[r].op      = trk_op_q[r];
+      entry_payload[r].line    = trk_line_q[r];
+    end
+    for (int e = 0; e < SCR_ENTRIES; e++) begin
+      entry_payload[TRK_DEPTH+e]         = '0;
+      entry_payload[TRK_DEPTH+e].trk_idx = row_trk_q[e/SF_WAYS];
+      entry_payload[TRK_DEPTH+e].way     = way_t'(e % SF_WAYS);
+      entry_payload[TRK_DEPTH+e].op      = SNP_QUERY;
+      entry_payload[TRK_DEPTH+e].line    = scr_line_q[e];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      for (int r = 0; r < TRK_DEPTH; r++) begin
+        port_unsent[c][r] = trk_unsent[r][c];
+      end
+      for (int e = 0; e < SCR_ENTRIES; e++) begin
+        port_unsent[c][TRK_DEPTH+e] = scr_unsent[e][c];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      for (int r = 0; r < TRK_DEPTH; r++) begin
+        trk_sent[r][c] = port_sent[c][r];
+      end
+      for (int e = 0; e < SCR_ENTRIES; e++) begin
+        scr_sent[e][c] = port_sent[c][TRK_DEPTH+e];
+      end
+    end
+  end
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_port
     cghn_snp_port #(
-        .QUEUE_DEPTH(QUEUE_DEPTH)
+        .ENTRIES(ENTRIES)
     ) u_port (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .soc_hn_instance  (soc_hn_instance),
-        .port_push_valid  (port_push[c]),
-        .port_push_ready  (port_ready[c]),
-        .port_push_op     (take_req.op),
-        .port_push_trk_idx(take_req.trk_idx),
-        .port_push_way    (take_req.way),
-        .port_push_line   (take_req.line),
-        .cluster_active   (fen_all_active[c]),
-        .cluster_fenced   (fen_all_fenced[c]),
-        .cluster_join     (fen_all_join[c]),
-        .hn_cl_snp_valid  (hn_cl_snp_valid[c]),
-        .hn_cl_snp_flit   (hn_cl_snp_flit[c]),
-        .cl_hn_snp_credit (cl_hn_snp_credit[c])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .soc_hn_instance (soc_hn_instance),
+        .port_unsent     (port_unsent[c]),
+        .port_payload    (entry_payload),
+        .port_sent       (port_sent[c]),
+        .cluster_active  (fen_all_active[c]),
+        .cluster_fenced  (fen_all_fenced[c]),
+        .cluster_join    (fen_all_join[c]),
+        .hn_cl_snp_valid (hn_cl_snp_valid[c]),
+        .hn_cl_snp_flit  (hn_cl_snp_flit[c]),
+        .cl_hn_snp_credit(cl_hn_snp_credit[c])
     );
   end
 
@@ -289,6 +359,14 @@ module cghn_snoop
       end
     end
 
+    // Snoop payload, read only while a target is unsent
+    always_ff @(posedge clk) begin
+      if (trk_alloc[r]) begin
+        trk_op_q[r]   <= trk_in_q.op;
+        trk_line_q[r] <= trk_in_q.line;
+      end
+    end
+
     always_comb begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
         trk_hit[r][c] = resp_snoop[c] && ing_snp_srsp[c].trk_idx == trk_t'(r) &&
@@ -306,11 +384,13 @@ module cghn_snoop
         .resp_hit       (trk_hit[r]),
         .resp_data      (resp_data),
         .resp_state     (resp_state),
+        .entry_sent     (trk_sent[r]),
         .cluster_dead   (cluster_dead),
         .timeout_tick   (fen_all_tick),
         .entry_report   (trk_report[r]),
         .entry_live     (trk_live[r]),
         .entry_complete (trk_complete[r]),
+        .entry_unsent   (trk_unsent[r]),
         .entry_accept   (trk_accept[r]),
         .entry_expire   (trk_expire[r]),
         .entry_invalid  (trk_invalid[r]),
@@ -341,6 +421,12 @@ module cghn_snoop
 
       assign scr_alloc[E] = scr_take && row_select[k] && scr_in_q.way == way_t'(w);
 
+      always_ff @(posedge clk) begin
+        if (scr_alloc[E]) begin
+          scr_line_q[E] <= scr_in_q.line;
+        end
+      end
+
       always_comb begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
           scr_hit[E][c] = resp_snoop[c] && row_live[k] &&
@@ -358,11 +444,13 @@ module cghn_snoop
           .resp_hit       (scr_hit[E]),
           .resp_data      (resp_data),
           .resp_state     (resp_state),
+          .entry_sent     (scr_sent[E]),
           .cluster_dead   (cluster_dead),
           .timeout_tick   (fen_all_tick),
           .entry_report   (scr_report[E]),
           .entry_live     (scr_live[E]),
           .entry_complete (scr_complete[E]),
+          .entry_unsent   (scr_unsent[E]),
           .entry_accept   (scr_accept[E]),
           .entry_expire   (scr_expire[E]),
           .entry_invalid  (scr_invalid[E]),
@@ -394,7 +482,6 @@ module cghn_snoop
 
   always_comb begin
     trk_result_s0         = '0;
-    trk_result_data_from  = '0;
     trk_result_s0.trk_idx = trk_gnt_index;
     for (int r = 0; r < TRK_DEPTH; r++) begin
       if (trk_gnt[r]) begin
@@ -403,16 +490,30 @@ module cghn_snoop
         trk_result_s0.kept      = trk_result_s0.kept | trk_kept[r];
         trk_result_s0.timed_out = trk_result_s0.timed_out | trk_timed_out[r];
         trk_result_s0.bad       = trk_result_s0.bad | trk_bad[r];
-        trk_result_data_from    = trk_result_data_from | trk_data_from[r];
       end
     end
-    trk_result_s0.data = trk_result_data_from != '0;
-    for (int c = N_CLUSTERS - 1; c >= 0; c--) begin
-      if (trk_result_data_from[c]) begin
-        trk_result_s0.data_source = cl_t'(c);
+    trk_result_s0.data        = trk_result_data_from != '0;
+    trk_result_s0.data_source = trk_result_source;
+  end
+
+  always_comb begin
+    trk_result_data_from = '0;
+    for (int r = 0; r < TRK_DEPTH; r++) begin
+      if (trk_gnt[r]) begin
+        trk_result_data_from = trk_result_data_from | trk_data_from[r];
       end
     end
   end
+
+  // Lowest cluster that sent data
+  cghn_first_one #(
+      .N(N_CLUSTERS)
+  ) u_trk_source (
+      .first_vector(trk_result_data_from),
+      .first_found (trk_source_found),
+      .first_onehot(trk_source_onehot),
+      .first_index (trk_result_source)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,7 +549,6 @@ module cghn_snoop
 
   always_comb begin
     scr_result_s0         = '0;
-    scr_result_data_from  = '0;
     scr_result_s0.trk_idx = row_trk_q[scr_gnt_index[SCR_ENTRY_W-1:WAY_W]];
     scr_result_s0.way     = scr_gnt_index[WAY_W-1:0];
     for (int e = 0; e < SCR_ENTRIES; e++) begin
@@ -457,16 +557,29 @@ module cghn_snoop
         scr_result_s0.kept      = scr_result_s0.kept | scr_kept[e];
         scr_result_s0.timed_out = scr_result_s0.timed_out | scr_timed_out[e];
         scr_result_s0.bad       = scr_result_s0.bad | scr_bad[e];
-        scr_result_data_from    = scr_result_data_from | scr_data_from[e];
       end
     end
-    scr_result_s0.data = scr_result_data_from != '0;
-    for (int c = N_CLUSTERS - 1; c >= 0; c--) begin
-      if (scr_result_data_from[c]) begin
-        scr_result_s0.data_source = cl_t'(c);
+    scr_result_s0.data        = scr_result_data_from != '0;
+    scr_result_s0.data_source = scr_result_source;
+  end
+
+  always_comb begin
+    scr_result_data_from = '0;
+    for (int e = 0; e < SCR_ENTRIES; e++) begin
+      if (scr_gnt[e]) begin
+        scr_result_data_from = scr_result_data_from | scr_data_from[e];
       end
     end
   end
+
+  cghn_first_one #(
+      .N(N_CLUSTERS)
+  ) u_scr_source (
+      .first_vector(scr_result_data_from),
+      .first_found (scr_source_found),
+      .first_onehot(scr_source_onehot),
+      .first_index (scr_result_source)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,20 +603,26 @@ module cghn_snoop
   // before scrub entries.
   always_comb begin
     timeout_event = '0;
-    timeout_ident = '0;
-    for (int e = SCR_ENTRIES - 1; e >= 0; e--) begin
-      timeout_event = timeout_event | scr_expire[e];
-      if (scr_expire[e] != '0) begin
-        timeout_ident = {row_trk_q[e>>>WAY_W], way_t'(e)};
-      end
+    for (int r = 0; r < TRK_DEPTH; r++) begin
+      timeout_event     = timeout_event | trk_expire[r];
+      entry_expiring[r] = trk_expire[r] != '0;
     end
-    for (int r = TRK_DEPTH - 1; r >= 0; r--) begin
-      timeout_event = timeout_event | trk_expire[r];
-      if (trk_expire[r] != '0) begin
-        timeout_ident = {trk_t'(r), trk_way_q[r]};
-      end
+    for (int e = 0; e < SCR_ENTRIES; e++) begin
+      timeout_event               = timeout_event | scr_expire[e];
+      entry_expiring[TRK_DEPTH+e] = scr_expire[e] != '0;
     end
   end
+
+  cghn_first_one #(
+      .N(ENTRIES)
+  ) u_expiring (
+      .first_vector(entry_expiring),
+      .first_found (expiring_found),
+      .first_onehot(expiring_onehot),
+      .first_index (expiring_index)
+  );
+
+  assign timeout_ident = {entry_payload[expiring_index].trk_idx, entry_payload[expiring_index].way};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

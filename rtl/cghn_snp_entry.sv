@@ -16,6 +16,8 @@ module cghn_snp_entry
     input  cl_vec_t   resp_hit,
     input  cl_vec_t   resp_data,
     input  cl_state_e resp_state     [N_CLUSTERS],
+    // Snoops leaving on the SNP ports
+    input  cl_vec_t   entry_sent,
     // Fences and timeout
     input  cl_vec_t   cluster_dead,
     input  logic      timeout_tick,
@@ -23,6 +25,7 @@ module cghn_snp_entry
     input  logic      entry_report,
     output logic      entry_live,
     output logic      entry_complete,
+    output cl_vec_t   entry_unsent,
     output cl_vec_t   entry_accept,
     output cl_vec_t   entry_expire,
     output cl_vec_t   entry_invalid,
@@ -36,6 +39,7 @@ module cghn_snp_entry
 
   snp_op_e             op_q;
   cl_vec_t             pending_q;
+  cl_vec_t             unsent_q;
   logic    [AGE_W-1:0] age_q;
 
   cl_vec_t             legal;
@@ -92,7 +96,8 @@ module cghn_snp_entry
   // Answers, fences and age
   // ==========================================================================
 
-  assign entry_accept     = {N_CLUSTERS{entry_live}} & resp_hit & pending_q & legal;
+  // An answer to a snoop that has not left yet is refused.
+  assign entry_accept     = {N_CLUSTERS{entry_live}} & resp_hit & pending_q & ~unsent_q & legal;
   assign pending_answered = pending_q & ~entry_accept;
   assign pending_dead     = pending_answered & cluster_dead;
   assign pending_left     = pending_answered & ~cluster_dead;
@@ -102,6 +107,7 @@ module cghn_snp_entry
   assign refused          = (resp_hit & ~entry_accept) != '0;
   assign entry_complete   = entry_live && pending_q == '0;
   assign update_en        = entry_live && (resp_hit != '0 || pending_q != '0 || timeout_tick);
+  assign entry_unsent     = unsent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,6 +123,7 @@ module cghn_snp_entry
     if (!rst_n) begin
       op_q            <= SNP_SHARED;
       pending_q       <= '0;
+      unsent_q        <= '0;
       age_q           <= '0;
       entry_invalid   <= '0;
       entry_kept      <= '0;
@@ -126,6 +133,7 @@ module cghn_snp_entry
     end else if (entry_alloc) begin
       op_q            <= alloc_op;
       pending_q       <= alloc_send;
+      unsent_q        <= alloc_send;
       age_q           <= '0;
       entry_invalid   <= alloc_dead;
       entry_kept      <= '0;
@@ -134,6 +142,7 @@ module cghn_snp_entry
       entry_bad       <= 1'b0;
     end else if (update_en) begin
       pending_q       <= expire ? '0 : pending_left;
+      unsent_q        <= expire ? '0 : unsent_q & pending_left & ~entry_sent;
       entry_invalid   <= entry_invalid | (entry_accept & answer_invalid) | gone;
       entry_kept      <= entry_kept | (entry_accept & ~answer_invalid);
       entry_timed_out <= entry_timed_out | gone;

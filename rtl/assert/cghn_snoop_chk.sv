@@ -42,6 +42,10 @@ module cghn_snoop_chk
   cl_vec_t                trk_targets_q[ TRK_DEPTH];
   way_vec_t               scr_out_q    [ TRK_DEPTH];
   cl_vec_t                scr_targets_q[ TRK_DEPTH] [SF_WAYS];
+  cl_vec_t                flit_trk;
+  cl_vec_t                flit_scr;
+  cl_vec_t                trk_flown_q  [ TRK_DEPTH];
+  cl_vec_t                scr_flown_q  [ TRK_DEPTH] [SF_WAYS];
   logic     [COUNT_W-1:0] credit_q     [N_CLUSTERS];
   cl_vec_t                trk_verdict;
   cl_vec_t                scr_verdict;
@@ -84,6 +88,49 @@ module cghn_snoop_chk
           end else if (snp_scr_result_valid && snp_scr_result.trk_idx == trk_t'(r) &&
                        snp_scr_result.way == way_t'(w)) begin
             scr_out_q[r][w] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Targets that have seen the SNP flit of each live request. No index is
+  // live for both sources, so a flit belongs to the tracker when its index is
+  // live there.
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      flit_trk[c] = hn_cl_snp_valid[c] && trk_out_q[hn_cl_snp_flit[c].trk_idx];
+      flit_scr[c] = hn_cl_snp_valid[c] && !trk_out_q[hn_cl_snp_flit[c].trk_idx];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < TRK_DEPTH; r++) begin
+        trk_flown_q[r] <= '0;
+        for (int w = 0; w < SF_WAYS; w++) begin
+          scr_flown_q[r][w] <= '0;
+        end
+      end
+    end else begin
+      for (int r = 0; r < TRK_DEPTH; r++) begin
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          if (flit_trk[c] && hn_cl_snp_flit[c].trk_idx == trk_t'(r)) begin
+            trk_flown_q[r][c] <= 1'b1;
+          end
+          for (int w = 0; w < SF_WAYS; w++) begin
+            if (flit_scr[c] && hn_cl_snp_flit[c].trk_idx == trk_t'(r) &&
+                hn_cl_snp_flit[c].way == way_t'(w)) begin
+              scr_flown_q[r][w][c] <= 1'b1;
+            end
+          end
+        end
+        if (trk_fire && trk_snp_req.trk_idx == trk_t'(r)) begin
+          trk_flown_q[r] <= '0;
+        end
+        for (int w = 0; w < SF_WAYS; w++) begin
+          if (scr_fire && scr_snp_req.trk_idx == trk_t'(r) && scr_snp_req.way == way_t'(w)) begin
+            scr_flown_q[r][w] <= '0;
           end
         end
       end
@@ -161,6 +208,20 @@ module cghn_snoop_chk
         hn_cl_snp_flit[c]
     ) && ^hn_cl_snp_flit[c] == 1'b0)
     else $error("cghn_snoop: SNP flit to cluster %0d unknown or with odd parity", c);
+
+    // Every flit belongs to a live request that targets the cluster, once
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flit_trk[c] |->
+          trk_targets_q[hn_cl_snp_flit[c].trk_idx][c] &&
+          !trk_flown_q[hn_cl_snp_flit[c].trk_idx][c])
+    else $error("cghn_snoop: SNP flit to cluster %0d outside its tracker request or twice", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flit_scr[c] |-> hn_cl_snp_flit[c].op == SNP_QUERY &&
+          scr_out_q[hn_cl_snp_flit[c].trk_idx][hn_cl_snp_flit[c].way] &&
+          scr_targets_q[hn_cl_snp_flit[c].trk_idx][hn_cl_snp_flit[c].way][c] &&
+          !scr_flown_q[hn_cl_snp_flit[c].trk_idx][hn_cl_snp_flit[c].way][c])
+    else $error("cghn_snoop: SNP flit to cluster %0d for no live request or twice", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
       hn_cl_snp_valid[c] |-> hn_cl_snp_flit[c].addr[OFFSET_W-1:0] == '0 &&

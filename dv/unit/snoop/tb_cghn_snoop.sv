@@ -9,6 +9,8 @@ module tb_cghn_snoop;
   localparam int WAIT_LIMIT = 400;
   localparam inst_t INSTANCE = 2'd2;
   localparam int RESULT_KINDS = 10;
+  localparam int WAIT_BASE = 4;
+  localparam int SCR_IDS = TRK_DEPTH * SF_WAYS;
 
   typedef struct {
     srsp_msg_t msg;
@@ -132,30 +134,47 @@ module tb_cghn_snoop;
   logic          [31:0] lfsr_state;
 
   // Cluster models
-  int                   credit_manual       [N_CLUSTERS];
-  int                   credit_auto         [N_CLUSTERS];
-  int                   credit_sent         [N_CLUSTERS];
+  int                   credit_manual         [N_CLUSTERS];
+  int                   credit_auto           [N_CLUSTERS];
+  int                   credit_sent           [N_CLUSTERS];
   cl_vec_t              auto_credit;
   cl_vec_t              auto_answer;
-  snp_flit_t            rx_q                [N_CLUSTERS]          [$];
-  snp_flit_t            auto_q              [N_CLUSTERS]          [$];
-  resp_item_t           manual_q            [N_CLUSTERS]          [$];
-  cl_state_e            hold_state          [bit          [63:0]];
+  snp_flit_t            rx_q                  [N_CLUSTERS]          [         $];
+  snp_flit_t            auto_q                [N_CLUSTERS]          [         $];
+  resp_item_t           manual_q              [N_CLUSTERS]          [         $];
+  cl_state_e            hold_state            [bit          [63:0]];
 
   // Captured outputs
-  snp_result_t          trk_results         [         $];
-  int                   trk_result_cycle    [         $];
-  snp_result_t          scr_results         [         $];
-  synd_t                synd_log            [         $];
-  cl_vec_t              timeout_log         [         $];
-  set_t                 probe_log           [         $];
-  scrub_update_t        clear_log           [         $];
-  trk_t                 done_log            [         $];
+  snp_result_t          trk_results           [         $];
+  int                   trk_result_cycle      [         $];
+  snp_result_t          scr_results           [         $];
+  synd_t                synd_log              [         $];
+  cl_vec_t              timeout_log           [         $];
+  set_t                 probe_log             [         $];
+  scrub_update_t        clear_log             [         $];
+  trk_t                 done_log              [         $];
   int                   clear_count_sum = 0;
   int                   probe_events = 0;
 
+  // Snoop wait bound: flits and cycles without a credit, counted per cluster
+  int                   credit_returned       [N_CLUSTERS];
+  int                   flits_seen            [N_CLUSTERS];
+  int                   flits_total           [N_CLUSTERS];
+  int                   no_credit_total       [N_CLUSTERS];
+  int                   dead_total            [N_CLUSTERS];
+  int                   trk_start             [ TRK_DEPTH];
+  int                   trk_start_flits       [ TRK_DEPTH]          [N_CLUSTERS];
+  int                   trk_start_no_credit   [ TRK_DEPTH]          [N_CLUSTERS];
+  int                   trk_start_dead        [ TRK_DEPTH]          [N_CLUSTERS];
+  int                   scr_start             [   SCR_IDS];
+  int                   scr_start_flits       [   SCR_IDS]          [N_CLUSTERS];
+  int                   scr_start_no_credit   [   SCR_IDS]          [N_CLUSTERS];
+  int                   scr_start_dead        [   SCR_IDS]          [N_CLUSTERS];
+  int                   waits_checked = 0;
+  int                   worst_slack = 1 << 30;
+
   // Tracker and snoop filter model of the scrub side
-  answer_item_t         answer_q            [         $];
+  answer_item_t         answer_q              [         $];
   int                   answer_due = -1;
   logic                 random_stall;
 
@@ -237,6 +256,108 @@ module tb_cghn_snoop;
       end
       clear_count_sum <= clear_count_sum + int'(scr_reg_clear_count);
       probe_events    <= probe_events + int'(scr_reg_probe_event);
+    end
+  end
+
+  // The wait of every snoop, from the request handshake at the engine to its
+  // flit, is checked against WAIT_BASE plus the flits sent to the same
+  // cluster and the cycles it had no credit in between.
+  task automatic check_wait(int cluster, int start, int start_flits, int start_no_credit,
+                            int start_dead, snp_flit_t flit);
+    int flits;
+    int no_credit;
+    int bound;
+    if (start < 0 || dead_total[cluster] != start_dead) begin
+      return;
+    end
+    flits     = flits_total[cluster] - start_flits;
+    no_credit = no_credit_total[cluster] - start_no_credit;
+    bound     = WAIT_BASE + flits + no_credit;
+    waits_checked++;
+    if (bound - (cycle - start) < worst_slack) begin
+      worst_slack = bound - (cycle - start);
+    end
+    if (cycle - start > bound) begin
+      fail($sformatf(
+           "snoop %0d/%0d to cluster %0d waited %0d cycles, bound %0d (%0d flits, %0d without credit)",
+           flit.trk_idx,
+           flit.way,
+           cluster,
+           cycle - start,
+           bound,
+           flits,
+           no_credit
+           ));
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        credit_returned[c] = 0;
+        flits_seen[c]      = 0;
+      end
+      for (int r = 0; r < TRK_DEPTH; r++) begin
+        trk_start[r] = -1;
+      end
+      for (int i = 0; i < SCR_IDS; i++) begin
+        scr_start[i] = -1;
+      end
+    end else begin
+      // Flits of this cycle end their waits, counted up to the cycle before
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (hn_cl_snp_valid[c]) begin
+          int key;
+          key = int'(hn_cl_snp_flit[c].trk_idx) * SF_WAYS + int'(hn_cl_snp_flit[c].way);
+          if (hn_cl_snp_flit[c].op == SNP_QUERY) begin
+            check_wait(c, scr_start[key], scr_start_flits[key][c], scr_start_no_credit[key][c],
+                       scr_start_dead[key][c], hn_cl_snp_flit[c]);
+          end else begin
+            check_wait(c, trk_start[hn_cl_snp_flit[c].trk_idx],
+                       trk_start_flits[hn_cl_snp_flit[c].trk_idx][c],
+                       trk_start_no_credit[hn_cl_snp_flit[c].trk_idx][c],
+                       trk_start_dead[hn_cl_snp_flit[c].trk_idx][c], hn_cl_snp_flit[c]);
+          end
+        end
+      end
+
+      // Credit state of this cycle, as the ports show it
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        flits_seen[c] += int'(hn_cl_snp_valid[c]);
+        flits_total[c] += int'(hn_cl_snp_valid[c]);
+        if (credit_returned[c] <= flits_seen[c]) begin
+          no_credit_total[c]++;
+        end
+        if (!fen_all_active[c] || fen_all_fenced[c]) begin
+          dead_total[c]++;
+        end
+        if (!fen_all_active[c] || fen_all_join[c]) begin
+          credit_returned[c] = 0;
+          flits_seen[c]      = 0;
+        end else begin
+          credit_returned[c] += int'(cl_hn_snp_credit[c]);
+        end
+      end
+
+      // Requests taken in this cycle start their waits
+      if (trk_snp_req_valid && snp_trk_req_ready) begin
+        trk_start[trk_snp_req.trk_idx] = cycle;
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          trk_start_flits[trk_snp_req.trk_idx][c]     = flits_total[c];
+          trk_start_no_credit[trk_snp_req.trk_idx][c] = no_credit_total[c];
+          trk_start_dead[trk_snp_req.trk_idx][c]      = dead_total[c];
+        end
+      end
+      if (scr_snp_req_valid && snp_scr_req_ready) begin
+        int key;
+        key = int'(scr_snp_req.trk_idx) * SF_WAYS + int'(scr_snp_req.way);
+        scr_start[key] = cycle;
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          scr_start_flits[key][c]     = flits_total[c];
+          scr_start_no_credit[key][c] = no_credit_total[c];
+          scr_start_dead[key][c]      = dead_total[c];
+        end
+      end
     end
   end
 
@@ -591,23 +712,23 @@ module tb_cghn_snoop;
     expect_result(6'd12, 6'b00_1001, '0, '0);
     respond(3, 6'd10, 3'd0, CL_I);
 
-    // Fill the queue of cluster 1, then a request to it waits
+    // More snoops for cluster 1 than it has credits for: each request is
+    // taken at once and cluster 3 gets its part without waiting
     trk_request(6'd13, 3'd0, SNP_INVALID, line + 3, 6'b00_0010);
     trk_request(6'd14, 3'd0, SNP_INVALID, line + 4, 6'b00_0010);
     trk_request(6'd15, 3'd0, SNP_INVALID, line + 5, 6'b00_0010);
     trk_request(6'd16, 3'd0, SNP_INVALID, line + 6, 6'b00_1010);
-    for (int n = 0; n < 10; n++) begin
-      #1;
-      if (snp_trk_req_ready) begin
-        fail("tracker ready while a request waits on a full queue");
-      end
-      step();
+    #1;
+    if (!snp_trk_req_ready) begin
+      fail("tracker not ready while only cluster 1 lacks credits");
     end
+    step(3);
+    expect_snoop(3, 6'd16, 3'd0, SNP_INVALID, line + 6);
+    step(10);
     expect_no_snoop(1);
-    expect_no_snoop(3);
     expect_no_result(6'd10);
 
-    // Two credits send exactly the two oldest snoops
+    // Two credits send exactly two snoops, lowest entries first
     credit_manual[1] += 2;
     step(10);
     if (rx_q[1].size() != 2) begin
@@ -615,9 +736,6 @@ module tb_cghn_snoop;
     end
     expect_snoop(1, 6'd10, 3'd0, SNP_INVALID, line);
     expect_snoop(1, 6'd13, 3'd0, SNP_INVALID, line + 3);
-
-    // The waiting request now goes
-    expect_snoop(3, 6'd16, 3'd0, SNP_INVALID, line + 6);
     auto_credit[1] = 1'b1;
     credit_manual[1] += 2;
     expect_snoop(1, 6'd14, 3'd0, SNP_INVALID, line + 4);
@@ -874,6 +992,183 @@ module tb_cghn_snoop;
     expect_quiet("fence");
   endtask
 
+  // Cluster 1 rejoins with no credits and gets none until told
+  task automatic starve_cluster_1();
+    auto_credit[1] = 1'b0;
+    fence_cluster(1);
+    step(6);
+    join_cluster(1, 0);
+    step(2);
+  endtask
+
+  // Snoops to a cluster without credits never hold back the others
+  task automatic test_per_target();
+    line_t   line;
+    int      healthy  [40];
+    int      start;
+    cl_vec_t answered;
+    bit      seen     [40];
+    line = 32'h0000_2000;
+    starve_cluster_1();
+    auto_answer = 6'b11_1101;
+
+    // Forty requests, each to cluster 1 and one other, one a cycle
+    start       = cycle;
+    for (int i = 0; i < 40; i++) begin
+      healthy[i] = (i % 5 == 0) ? 0 : (i % 5) + 1;
+      trk_request(trk_t'(i), 3'd0, SNP_UNIQUE, line + i, cl_vec_t'((1 << healthy[i]) | 2));
+    end
+    if (cycle - start != 40) begin
+      fail($sformatf("forty requests took %0d cycles while cluster 1 had no credit", cycle - start
+           ));
+    end
+    step(10);
+    for (int i = 0; i < 40; i++) begin
+      expect_snoop(healthy[i], trk_t'(i), 3'd0, SNP_UNIQUE, line + i);
+    end
+    expect_no_snoop(1);
+    if (trk_results.size() != 0) begin
+      fail("a result came while cluster 1 held every snoop");
+    end
+
+    // An answer to a snoop that has not left is refused
+    respond(1, 6'd0, 3'd0, CL_I);
+    expect_synd(SYN_BAD_SRSP, 1, 6'd0, 3'd0);
+    step(3);
+    expect_no_result(6'd0);
+
+    // Credits come back and every held snoop leaves once
+    auto_answer[1] = 1'b1;
+    auto_credit[1] = 1'b1;
+    credit_manual[1] += 4;
+    start = cycle;
+    while (rx_q[1].size() < 40 && cycle - start < WAIT_LIMIT) begin
+      step();
+    end
+    step(5);
+    if (rx_q[1].size() != 40) begin
+      fail($sformatf("cluster 1 got %0d of 40 held snoops", rx_q[1].size()));
+    end
+    foreach (rx_q[1][i]) begin
+      int idx;
+      idx = int'(rx_q[1][i].trk_idx);
+      if (idx >= 40 || seen[idx] || rx_q[1][i].addr !== line_to_addr(line + idx, INSTANCE)) begin
+        fail($sformatf("cluster 1 got snoop %0d twice or with a wrong address", idx));
+      end else begin
+        seen[idx] = 1'b1;
+      end
+    end
+    rx_q[1].delete();
+    for (int i = 0; i < 40; i++) begin
+      answered = cl_vec_t'((1 << healthy[i]) | 2);
+      expect_result(trk_t'(i), answered, '0, '0, 1'b0, '0, i == 0);
+    end
+    auto_answer = '0;
+    step(5);
+    expect_quiet("per target");
+  endtask
+
+  // A multicast that has reached some targets when another is fenced
+  task automatic test_unsent_fence();
+    line_t line;
+    line = 32'h0000_2400;
+    starve_cluster_1();
+    trk_request(6'd50, 3'd2, SNP_INVALID, line, 6'b01_0110);
+    expect_snoop(2, 6'd50, 3'd2, SNP_INVALID, line);
+    expect_snoop(4, 6'd50, 3'd2, SNP_INVALID, line);
+    respond(2, 6'd50, 3'd2, CL_I);
+    step(5);
+    expect_no_result(6'd50);
+    fence_cluster(1);
+    step(5);
+    expect_no_result(6'd50);
+    respond(4, 6'd50, 3'd2, CL_I);
+    expect_result(6'd50, 6'b01_0110, '0, 6'b00_0010);
+
+    // The old snoop never reaches the cluster's next session
+    step(6);
+    auto_credit[1] = 1'b1;
+    join_cluster(1, 4);
+    step(20);
+    expect_no_snoop(1);
+    step(5);
+    expect_quiet("unsent fence");
+  endtask
+
+  // A snoop still waiting for a credit times out and is never sent
+  task automatic test_unsent_timeout();
+    line_t line;
+    line = 32'h0000_2800;
+    starve_cluster_1();
+    trk_request(6'd51, 3'd1, SNP_CLEAN_INVALID, line, 6'b00_0010);
+    step(5);
+    for (int tick = 0; tick < 7; tick++) begin
+      pulse_tick();
+    end
+    step(3);
+    if (timeout_log.size() != 0) begin
+      fail("unsent snoop timed out before the eighth tick");
+    end
+    pulse_tick();
+    step(3);
+    if (timeout_log.size() != 1 || timeout_log[0] !== 6'b00_0010) begin
+      fail("no single timeout pulse for cluster 1 at the eighth tick");
+    end
+    timeout_log.delete();
+    expect_synd(SYN_TIMEOUT, 1, 6'd51, 3'd1);
+    expect_result(6'd51, 6'b00_0010, '0, 6'b00_0010);
+    auto_credit[1] = 1'b1;
+    credit_manual[1] += 4;
+    step(20);
+    expect_no_snoop(1);
+    step(5);
+    expect_quiet("unsent timeout");
+  endtask
+
+  // Block reset while snoops wait for credits and answers
+  task automatic test_reset();
+    line_t line;
+    line = 32'h0000_2c00;
+    starve_cluster_1();
+    trk_request(6'd52, 3'd0, SNP_INVALID, line, 6'b00_1010);
+    trk_request(6'd53, 3'd0, SNP_SHARED, line + 1, 6'b00_0010);
+    expect_snoop(3, 6'd52, 3'd0, SNP_INVALID, line);
+    step(2);
+
+    rst_n = 1'b0;
+    fen_all_active = '0;
+    fen_all_fenced = '1;
+    step(2);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      rx_q[c].delete();
+      auto_q[c].delete();
+      manual_q[c].delete();
+    end
+    trk_results.delete();
+    trk_result_cycle.delete();
+    synd_log.delete();
+    timeout_log.delete();
+    rst_n = 1'b1;
+    step(2);
+
+    // First cycles after reset: nothing old leaves
+    auto_credit = '1;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      join_cluster(c, 4);
+    end
+    step(20);
+    expect_quiet("reset");
+
+    trk_request(6'd52, 3'd0, SNP_INVALID, line, 6'b00_1010);
+    expect_snoop(1, 6'd52, 3'd0, SNP_INVALID, line);
+    expect_snoop(3, 6'd52, 3'd0, SNP_INVALID, line);
+    respond(1, 6'd52, 3'd0, CL_I);
+    respond(3, 6'd52, 3'd0, CL_I);
+    expect_result(6'd52, 6'b00_1010, '0, '0);
+    step(5);
+    expect_quiet("after reset");
+  endtask
+
   function automatic sf_scrub_t make_scrub(trk_t idx, way_vec_t query);
     sf_scrub_t scrub;
     scrub         = '0;
@@ -1114,9 +1409,18 @@ module tb_cghn_snoop;
     test_rule();
     test_timeout();
     test_fence();
+    test_per_target();
+    test_unsent_fence();
+    test_unsent_timeout();
+    test_reset();
     test_scrub();
 
     step(10);
+    if (waits_checked == 0) begin
+      fail("no snoop wait was checked");
+    end
+    $display("SNOOP_WAIT %0d snoops checked, least slack to the bound %0d cycles", waits_checked,
+             worst_slack);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_snoop: %0d errors", errors);
     end
