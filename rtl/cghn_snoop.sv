@@ -82,53 +82,55 @@ module cghn_snoop
   cl_vec_t                         take_dead;
 
   // Send ports
-  snp_req_t                        entry_payload        [    ENTRIES];
-  logic        [      ENTRIES-1:0] port_unsent          [ N_CLUSTERS];
-  logic        [      ENTRIES-1:0] port_sent            [ N_CLUSTERS];
+  snp_req_t                        entry_payload          [    ENTRIES];
+  logic        [      ENTRIES-1:0] port_unsent            [ N_CLUSTERS];
+  logic        [      ENTRIES-1:0] port_sent              [ N_CLUSTERS];
+  snp_req_t                        port_pick              [ N_CLUSTERS];
+  cl_vec_t                         port_credit_timeout;
 
   // Responses
   cl_vec_t                         resp_snoop;
   cl_vec_t                         resp_data;
-  cl_state_e                       resp_state           [ N_CLUSTERS];
+  cl_state_e                       resp_state             [ N_CLUSTERS];
   cl_vec_t                         resp_accepted;
   cl_vec_t                         resp_bad;
-  ident_t                          resp_ident           [ N_CLUSTERS];
+  ident_t                          resp_ident             [ N_CLUSTERS];
 
   // Tracker entries
-  way_t                            trk_way_q            [  TRK_DEPTH];
-  snp_op_e                         trk_op_q             [  TRK_DEPTH];
-  line_t                           trk_line_q           [  TRK_DEPTH];
-  cl_vec_t                         trk_unsent           [  TRK_DEPTH];
-  cl_vec_t                         trk_sent             [  TRK_DEPTH];
+  way_t                            trk_way_q              [  TRK_DEPTH];
+  snp_op_e                         trk_op_q               [  TRK_DEPTH];
+  line_t                           trk_line_q             [  TRK_DEPTH];
+  cl_vec_t                         trk_unsent             [  TRK_DEPTH];
+  cl_vec_t                         trk_sent               [  TRK_DEPTH];
   logic        [    TRK_DEPTH-1:0] trk_alloc;
   logic        [    TRK_DEPTH-1:0] trk_report;
   logic        [    TRK_DEPTH-1:0] trk_live;
   logic        [    TRK_DEPTH-1:0] trk_complete;
-  cl_vec_t                         trk_hit              [  TRK_DEPTH];
-  cl_vec_t                         trk_accept           [  TRK_DEPTH];
-  cl_vec_t                         trk_expire           [  TRK_DEPTH];
-  cl_vec_t                         trk_invalid          [  TRK_DEPTH];
-  cl_vec_t                         trk_kept             [  TRK_DEPTH];
-  cl_vec_t                         trk_timed_out        [  TRK_DEPTH];
-  cl_vec_t                         trk_data_from        [  TRK_DEPTH];
+  cl_vec_t                         trk_hit                [  TRK_DEPTH];
+  cl_vec_t                         trk_accept             [  TRK_DEPTH];
+  cl_vec_t                         trk_expire             [  TRK_DEPTH];
+  cl_vec_t                         trk_invalid            [  TRK_DEPTH];
+  cl_vec_t                         trk_kept               [  TRK_DEPTH];
+  cl_vec_t                         trk_timed_out          [  TRK_DEPTH];
+  cl_vec_t                         trk_data_from          [  TRK_DEPTH];
   logic        [    TRK_DEPTH-1:0] trk_bad;
 
   // Scrub rows and entries
-  trk_t                            row_trk_q            [   SCR_ROWS];
-  line_t                           scr_line_q           [SCR_ENTRIES];
-  cl_vec_t                         scr_unsent           [SCR_ENTRIES];
-  cl_vec_t                         scr_sent             [SCR_ENTRIES];
+  trk_t                            row_trk_q              [   SCR_ROWS];
+  line_t                           scr_line_q             [SCR_ENTRIES];
+  cl_vec_t                         scr_unsent             [SCR_ENTRIES];
+  cl_vec_t                         scr_sent               [SCR_ENTRIES];
   logic        [  SCR_ENTRIES-1:0] scr_alloc;
   logic        [  SCR_ENTRIES-1:0] scr_report;
   logic        [  SCR_ENTRIES-1:0] scr_live;
   logic        [  SCR_ENTRIES-1:0] scr_complete;
-  cl_vec_t                         scr_hit              [SCR_ENTRIES];
-  cl_vec_t                         scr_accept           [SCR_ENTRIES];
-  cl_vec_t                         scr_expire           [SCR_ENTRIES];
-  cl_vec_t                         scr_invalid          [SCR_ENTRIES];
-  cl_vec_t                         scr_kept             [SCR_ENTRIES];
-  cl_vec_t                         scr_timed_out        [SCR_ENTRIES];
-  cl_vec_t                         scr_data_from        [SCR_ENTRIES];
+  cl_vec_t                         scr_hit                [SCR_ENTRIES];
+  cl_vec_t                         scr_accept             [SCR_ENTRIES];
+  cl_vec_t                         scr_expire             [SCR_ENTRIES];
+  cl_vec_t                         scr_invalid            [SCR_ENTRIES];
+  cl_vec_t                         scr_kept               [SCR_ENTRIES];
+  cl_vec_t                         scr_timed_out          [SCR_ENTRIES];
+  cl_vec_t                         scr_data_from          [SCR_ENTRIES];
   logic        [  SCR_ENTRIES-1:0] scr_bad;
 
   // Results
@@ -159,9 +161,12 @@ module cghn_snoop
   // The index of the first expiring entry is enough.
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *)logic        [      ENTRIES-1:0] expiring_onehot;
-  (* unused *)logic                            expiring_found;
+  (* unused *)cl_vec_t                         credit_expiring_onehot;
+  (* unused *)logic                            credit_expiring_found;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [ENTRY_INDEX_W-1:0] expiring_index;
+  logic                            expiring_found;
+  cl_t                             credit_expiring_index;
   cl_vec_t                         timeout_event;
   ident_t                          timeout_ident;
 
@@ -300,18 +305,21 @@ module cghn_snoop
     cghn_snp_port #(
         .ENTRIES(ENTRIES)
     ) u_port (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .soc_hn_instance (soc_hn_instance),
-        .port_unsent     (port_unsent[c]),
-        .port_payload    (entry_payload),
-        .port_sent       (port_sent[c]),
-        .cluster_active  (fen_all_active[c]),
-        .cluster_fenced  (fen_all_fenced[c]),
-        .cluster_join    (fen_all_join[c]),
-        .hn_cl_snp_valid (hn_cl_snp_valid[c]),
-        .hn_cl_snp_flit  (hn_cl_snp_flit[c]),
-        .cl_hn_snp_credit(cl_hn_snp_credit[c])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .soc_hn_instance    (soc_hn_instance),
+        .port_unsent        (port_unsent[c]),
+        .port_payload       (entry_payload),
+        .port_sent          (port_sent[c]),
+        .port_pick          (port_pick[c]),
+        .cluster_active     (fen_all_active[c]),
+        .cluster_fenced     (fen_all_fenced[c]),
+        .cluster_join       (fen_all_join[c]),
+        .timeout_tick       (fen_all_tick),
+        .port_credit_timeout(port_credit_timeout[c]),
+        .hn_cl_snp_valid    (hn_cl_snp_valid[c]),
+        .hn_cl_snp_flit     (hn_cl_snp_flit[c]),
+        .cl_hn_snp_credit   (cl_hn_snp_credit[c])
     );
   end
 
@@ -600,9 +608,10 @@ module cghn_snoop
   // ==========================================================================
 
   // The syndrome names the first expiring snoop of the tick, tracker entries
-  // before scrub entries.
+  // before scrub entries, or else the snoop that the first cluster out of
+  // credits has waiting.
   always_comb begin
-    timeout_event = '0;
+    timeout_event = port_credit_timeout;
     for (int r = 0; r < TRK_DEPTH; r++) begin
       timeout_event     = timeout_event | trk_expire[r];
       entry_expiring[r] = trk_expire[r] != '0;
@@ -622,7 +631,18 @@ module cghn_snoop
       .first_index (expiring_index)
   );
 
-  assign timeout_ident = {entry_payload[expiring_index].trk_idx, entry_payload[expiring_index].way};
+  cghn_first_one #(
+      .N(N_CLUSTERS)
+  ) u_credit_expiring (
+      .first_vector(port_credit_timeout),
+      .first_found (credit_expiring_found),
+      .first_onehot(credit_expiring_onehot),
+      .first_index (credit_expiring_index)
+  );
+
+  assign timeout_ident = expiring_found ?
+      {entry_payload[expiring_index].trk_idx, entry_payload[expiring_index].way} :
+      {port_pick[credit_expiring_index].trk_idx, port_pick[credit_expiring_index].way};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

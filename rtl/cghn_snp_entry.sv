@@ -148,7 +148,8 @@ module cghn_snp_entry
       entry_timed_out <= entry_timed_out | gone;
       entry_data_from <= entry_data_from | (entry_accept & resp_data);
       entry_bad       <= entry_bad || refused;
-      if (timeout_tick && age_q != AGE_LAST) begin
+      // The answer wait starts once the snoop has left to every target.
+      if (timeout_tick && age_q != AGE_LAST && unsent_q == '0) begin
         age_q <= age_q + 1'b1;
       end
     end

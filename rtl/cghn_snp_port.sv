@@ -14,13 +14,17 @@ module cghn_snp_port
     input  logic      [ENTRIES-1:0] port_unsent,
     // The target field of a payload is not used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  snp_req_t                port_payload    [ENTRIES],
+    input  snp_req_t                port_payload       [ENTRIES],
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      [ENTRIES-1:0] port_sent,
+    output snp_req_t                port_pick,
     // Cluster state
     input  logic                    cluster_active,
     input  logic                    cluster_fenced,
     input  logic                    cluster_join,
+    // Credit wait timeout
+    input  logic                    timeout_tick,
+    output logic                    port_credit_timeout,
     // SNP channel
     output logic                    hn_cl_snp_valid,
     output snp_flit_t               hn_cl_snp_flit,
@@ -72,6 +76,7 @@ module cghn_snp_port
   assign cluster_alive = cluster_active && !cluster_fenced;
   assign send_s0       = port_unsent != '0 && cluster_alive && credit_avail;
   assign port_sent     = send_s0 ? pick_onehot : '0;
+  assign port_pick     = pick_payload;
 
   // ==========================================================================
   // Credits
@@ -89,6 +94,17 @@ module cghn_snp_port
       .credit_take  (send_s0),
       .credit_count (credit_count),
       .credit_avail (credit_avail)
+  );
+
+  // A snoop that waits for a credit is a downstream-credit wait of its own,
+  // so a cluster that keeps returning credits is never fenced for the
+  // length of its backlog, and one that holds them back is.
+  cghn_rsp_age u_credit_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rsp_wait    (port_unsent != '0 && cluster_alive && !credit_avail),
+      .fen_all_tick(timeout_tick),
+      .rsp_timeout (port_credit_timeout)
   );
 
   // ==========================================================================

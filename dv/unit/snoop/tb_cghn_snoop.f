@@ -8,6 +8,7 @@ rtl/prim/cghn_first_one.sv
 rtl/prim/cghn_credit.sv
 rtl/prim/cghn_ram_1p.sv
 rtl/prim/cghn_ram_1r1w.sv
+rtl/cghn_rsp_age.sv
 rtl/cghn_snp_entry.sv
 rtl/cghn_snp_port.sv
 rtl/cghn_snp_synd.sv
