@@ -19,7 +19,7 @@ Offset  Name                Access  Reset         Description
 0x000   ``ID``              RO      0x43474E01    identification constant
 0x004   ``PARAM``           RO      build         build parameters and instance strap
 0x008   ``CTRL``            RW      0x00000000    scrubber enable
-0x00C   ``SCRUB_INTERVAL``  RW      0x00000010    cycles between scrub probes
+0x00C   ``SCRUB_INTERVAL``  RW      0x00000010    cycles between two due scrub probes
 0x010   ``TIMEOUT``         RW      0x00000400    timeout of every wait on a cluster, in cycles
 0x014   ``STATUS``          RO      0x00000000    init, walk and syndrome log status
 0x018   ``COH_STATE0``      RO      0x00000000    coherency state of clusters 0 to 7
@@ -35,6 +35,7 @@ Offset  Name                Access  Reset         Description
 0x048   ``CNT_BACKINV``     WC      0x00000000    back-invalidations spawned
 0x04C   ``CNT_PROBES``      WC      0x00000000    scrub probes issued
 0x050   ``CNT_CLEARS``      WC      0x00000000    presence bits cleared by the scrubber
+0x054   ``CNT_DEFERRED``    WC      0x00000000    scrub probes deferred by the snoop filter
 ======  ==================  ======  ============  =============================================
 
 The fields of each register are listed below. Bits that the table does not
@@ -49,7 +50,7 @@ Register            Bits     Field               Meaning
 ``PARAM``           23:20    ``TRK_LOG2``        base-two logarithm of ``TRK_DEPTH``
 ``PARAM``           25:24    ``INSTANCE``        instance strap ``soc_hn_instance``
 ``CTRL``            0        ``SCRUB_ENABLE``    the scrubber issues probes when set
-``SCRUB_INTERVAL``  15:0     ``INTERVAL``        cycles between two scrub probes
+``SCRUB_INTERVAL``  15:0     ``INTERVAL``        one probe due every ``INTERVAL`` cycles
 ``TIMEOUT``         15:0     ``TIMEOUT``         the wait timeout, ticked in eighths
 ``STATUS``          0        ``INIT_DONE``       the snoop filter init walk has finished
 ``STATUS``          1        ``WALK_BUSY``       a leave or fence walk is running or queued
@@ -69,6 +70,22 @@ Register            Bits     Field               Meaning
 ``SYND1``           31:0     ``LINE``            line number, or the flit header for SRSP and WDAT entries
 ``CNT_*``           31:0     ``COUNT``           event count, held at its maximum
 ==================  =======  ==================  ==============================================
+
+Each counter shows an event from the second cycle after the unit reports
+it, so a read that closely follows an event can miss it. A write that clears
+a counter in the cycle in which an event is added loses that event.
+
+While ``SCRUB_ENABLE`` is set the interval counter runs freely and a probe
+falls due at the end of every interval (an interval of 0 acts as 1), whether
+or not the previous probe has been served. Up to four due probes are kept, and a probe falling due beyond
+four is dropped. A probe is issued whenever one is due, the previous scrub has
+sent all of its queries and no probe is outstanding. A probe that the snoop
+filter defers (it counts in ``CNT_DEFERRED``) stays due for the same set, and
+after a deferral no probe is issued until the next interval ends. The probe
+rate therefore holds at one set per interval as long as fewer than half of
+the probes are deferred. Clearing ``SCRUB_ENABLE`` drops the due probes and
+restarts the interval, and a probe already issued completes. ``CNT_PROBES``
+counts every probe issued, a retried one included.
 
 The coherency state field takes the values below. Fields of clusters that the
 build does not have read as zero.

@@ -30,6 +30,7 @@
 #define CGHN_CNT_BACKINV_OFFSET    0x048u
 #define CGHN_CNT_PROBES_OFFSET     0x04Cu
 #define CGHN_CNT_CLEARS_OFFSET     0x050u
+#define CGHN_CNT_DEFERRED_OFFSET   0x054u
 
 /* ============================================================================
  * Reset values

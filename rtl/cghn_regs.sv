@@ -34,6 +34,7 @@ module cghn_regs
     input  logic                        fen_reg_fence_event,
     input  logic                        sf_reg_backinv_event,
     input  logic                        scr_reg_probe_event,
+    input  logic                        scr_reg_deferred_event,
     input  logic       [           7:0] scr_reg_clear_count,
     input  logic                        mem_reg_bresp_error_event
 );
@@ -61,6 +62,7 @@ module cghn_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BACKINV = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_PROBES = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLEARS = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_DEFERRED = 12'h054;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4347_4E01;
   localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd16;
@@ -75,24 +77,36 @@ module cghn_regs
   localparam int unsigned IRQ_MEM_WRITE = 2;
   localparam logic [APB_DATA_W-1:0] CLUSTERS = N_CLUSTERS;
 
-  localparam int unsigned COUNTERS = 5;
+  localparam int unsigned COUNTERS = 6;
   localparam int unsigned CNT_ERRORS = 0;
   localparam int unsigned CNT_FENCES = 1;
   localparam int unsigned CNT_BACKINV = 2;
   localparam int unsigned CNT_PROBES = 3;
   localparam int unsigned CNT_CLEARS = 4;
+  localparam int unsigned CNT_DEFERRED = 5;
 
-  logic                    access;
-  logic                    write;
-  logic                    mapped;
-  logic [  APB_DATA_W-1:0] read_data;
-  logic [  APB_DATA_W-1:0] param_word;
-  logic [2*APB_DATA_W-1:0] state_words;
-  logic [       IRQ_W-1:0] irq_status_q;
-  logic [       IRQ_W-1:0] irq_enable_q;
-  logic [       IRQ_W-1:0] irq_set;
-  logic [    COUNTERS-1:0] counter_clear;
-  logic [  APB_DATA_W-1:0] counter_q     [COUNTERS];
+  typedef struct packed {
+    logic       errors;
+    logic       fences;
+    logic       backinv;
+    logic       probes;
+    logic       deferred;
+    logic [7:0] clears;
+  } counter_event_t;
+
+  logic                              access;
+  logic                              write;
+  logic                              mapped;
+  logic           [  APB_DATA_W-1:0] read_data;
+  logic           [  APB_DATA_W-1:0] param_word;
+  logic           [2*APB_DATA_W-1:0] state_words;
+  logic           [       IRQ_W-1:0] irq_status_q;
+  logic           [       IRQ_W-1:0] irq_enable_q;
+  logic           [       IRQ_W-1:0] irq_set;
+  logic           [    COUNTERS-1:0] counter_clear;
+  counter_event_t                    counter_event;
+  counter_event_t                    counter_event_q;
+  logic           [  APB_DATA_W-1:0] counter_q       [COUNTERS];
 
   assign access = apb_hn_psel && apb_hn_penable;
   assign write  = access && apb_hn_pwrite;
@@ -166,18 +180,38 @@ module cghn_regs
   // Counters
   // ==========================================================================
 
-  assign counter_clear[CNT_ERRORS]  = write && (apb_hn_paddr == ADDR_CNT_ERRORS);
-  assign counter_clear[CNT_FENCES]  = write && (apb_hn_paddr == ADDR_CNT_FENCES);
+  assign counter_clear[CNT_ERRORS] = write && (apb_hn_paddr == ADDR_CNT_ERRORS);
+  assign counter_clear[CNT_FENCES] = write && (apb_hn_paddr == ADDR_CNT_FENCES);
   assign counter_clear[CNT_BACKINV] = write && (apb_hn_paddr == ADDR_CNT_BACKINV);
-  assign counter_clear[CNT_PROBES]  = write && (apb_hn_paddr == ADDR_CNT_PROBES);
-  assign counter_clear[CNT_CLEARS]  = write && (apb_hn_paddr == ADDR_CNT_CLEARS);
+  assign counter_clear[CNT_PROBES] = write && (apb_hn_paddr == ADDR_CNT_PROBES);
+  assign counter_clear[CNT_CLEARS] = write && (apb_hn_paddr == ADDR_CNT_CLEARS);
+  assign counter_clear[CNT_DEFERRED] = write && (apb_hn_paddr == ADDR_CNT_DEFERRED);
 
-  // Fence entries of the log have a counter of their own
+  // Every event is registered before its counter, so that no counter adds at
+  // the end of another unit's logic. Each count lags its event by a cycle.
+  // Fence entries of the log have a counter of their own.
+  assign counter_event = '{
+          errors: fen_reg_synd_event && (fen_reg_synd_src != SYN_FENCE),
+          fences: fen_reg_fence_event,
+          backinv: sf_reg_backinv_event,
+          probes: scr_reg_probe_event,
+          deferred: scr_reg_deferred_event,
+          clears: scr_reg_clear_count
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_event_q <= '0;
+    end else begin
+      counter_event_q <= counter_event;
+    end
+  end
+
   cghn_reg_counter u_cnt_errors (
       .clk        (clk),
       .rst_n      (rst_n),
       .reg_clear  (counter_clear[CNT_ERRORS]),
-      .reg_add    (fen_reg_synd_event && (fen_reg_synd_src != SYN_FENCE)),
+      .reg_add    (counter_event_q.errors),
       .reg_count_q(counter_q[CNT_ERRORS])
   );
 
@@ -185,7 +219,7 @@ module cghn_regs
       .clk        (clk),
       .rst_n      (rst_n),
       .reg_clear  (counter_clear[CNT_FENCES]),
-      .reg_add    (fen_reg_fence_event),
+      .reg_add    (counter_event_q.fences),
       .reg_count_q(counter_q[CNT_FENCES])
   );
 
@@ -193,7 +227,7 @@ module cghn_regs
       .clk        (clk),
       .rst_n      (rst_n),
       .reg_clear  (counter_clear[CNT_BACKINV]),
-      .reg_add    (sf_reg_backinv_event),
+      .reg_add    (counter_event_q.backinv),
       .reg_count_q(counter_q[CNT_BACKINV])
   );
 
@@ -201,7 +235,7 @@ module cghn_regs
       .clk        (clk),
       .rst_n      (rst_n),
       .reg_clear  (counter_clear[CNT_PROBES]),
-      .reg_add    (scr_reg_probe_event),
+      .reg_add    (counter_event_q.probes),
       .reg_count_q(counter_q[CNT_PROBES])
   );
 
@@ -211,8 +245,16 @@ module cghn_regs
       .clk        (clk),
       .rst_n      (rst_n),
       .reg_clear  (counter_clear[CNT_CLEARS]),
-      .reg_add    (scr_reg_clear_count),
+      .reg_add    (counter_event_q.clears),
       .reg_count_q(counter_q[CNT_CLEARS])
+  );
+
+  cghn_reg_counter u_cnt_deferred (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reg_clear  (counter_clear[CNT_DEFERRED]),
+      .reg_add    (counter_event_q.deferred),
+      .reg_count_q(counter_q[CNT_DEFERRED])
   );
 
   // ==========================================================================
@@ -268,6 +310,7 @@ module cghn_regs
       ADDR_CNT_BACKINV:    read_data = counter_q[CNT_BACKINV];
       ADDR_CNT_PROBES:     read_data = counter_q[CNT_PROBES];
       ADDR_CNT_CLEARS:     read_data = counter_q[CNT_CLEARS];
+      ADDR_CNT_DEFERRED:   read_data = counter_q[CNT_DEFERRED];
       default:             mapped = 1'b0;
     endcase
   end

@@ -29,6 +29,7 @@ module cghn_scrub
     output logic                 scr_trk_done_valid,
     output trk_t                 scr_trk_done_idx,
     output logic                 scr_reg_probe_event,
+    output logic                 scr_reg_deferred_event,
     output logic          [ 7:0] scr_reg_clear_count
 );
 
@@ -43,6 +44,9 @@ module cghn_scrub
   localparam int CLEAR_SUM_W = $clog2(CLEAR_BITS + 1);
   localparam int COUNT_OUT_W = 8;
   localparam int COUNT_OUT_MAX = (1 << COUNT_OUT_W) - 1;
+  localparam int DUE_MAX = 4;
+  localparam int DUE_W = $clog2(DUE_MAX + 1);
+  localparam int INTERVAL_W = 16;
 
   typedef enum logic [2:0] {
     SLOT_IDLE      = 3'd0,
@@ -57,8 +61,12 @@ module cghn_scrub
   // ==========================================================================
 
   // Probe
-  logic         [           15:0] interval_count_q;
-  logic                           interval_done;
+  logic         [ INTERVAL_W-1:0] interval_count_q;
+  logic                           interval_tick;
+  logic         [      DUE_W-1:0] due_q;
+  logic                           due_add;
+  logic                           due_take;
+  logic                           retry_hold_q;
   logic                           probe_wait_q;
   logic                           probe_start;
   logic                           probe_fire;
@@ -71,6 +79,10 @@ module cghn_scrub
   cl_vec_t      [    SF_WAYS-1:0] send_holders_q;
   way_t                           send_way;
   way_vec_t                       send_onehot;
+  // The way index and one-hot come from the pick; the found flag repeats valid.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                           send_found;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           send_fire;
 
   // Slots
@@ -80,6 +92,12 @@ module cghn_scrub
   way_vec_t                       slot_wait_q      [SLOTS];
   scrub_clear_t                   slot_clear_q     [SLOTS];
   logic         [      SLOTS-1:0] slot_idle;
+  logic         [      SLOTS-1:0] slot_idle_first;
+  // Only the one-hot form of the free slot is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                           slot_idle_found;
+  (* unused *)logic         [     SLOT_W-1:0] slot_idle_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [      SLOTS-1:0] slot_alloc;
   logic         [      SLOTS-1:0] slot_result;
   logic         [      SLOTS-1:0] slot_want_clear;
@@ -103,23 +121,50 @@ module cghn_scrub
   // Probe timer and set walk
   // ==========================================================================
 
-  assign interval_done = interval_count_q >= reg_scr_interval;
+  // The interval runs freely while enabled, and every pass makes one probe
+  // due. An interval of zero makes one due every cycle.
+  assign interval_tick = reg_scr_enable &&
+      ({1'b0, interval_count_q} + 1'b1 >= {1'b0, reg_scr_interval});
   assign probe_fire = scr_trk_probe_valid && trk_scr_probe_ready;
-
-  // One probe at a time, and only once the previous scrub has sent all of
-  // its queries and a slot is free for the next.
-  assign probe_start = reg_scr_enable && interval_done && !scr_trk_probe_valid && !probe_wait_q &&
-      send_left_q == '0 && slot_idle != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interval_count_q <= '0;
-    end else if (probe_fire) begin
+    end else if (!reg_scr_enable || interval_tick) begin
       interval_count_q <= '0;
-    end else if (!interval_done) begin
+    end else begin
       interval_count_q <= interval_count_q + 1'b1;
     end
   end
+
+  // Due probes, counted up to DUE_MAX, leave only by a scrub. A deferred probe
+  // stays due and waits for the next pass, so that a set the filter keeps
+  // deferring does not take every op slot of the pipeline.
+  assign due_add  = interval_tick && int'(due_q) < DUE_MAX;
+  assign due_take = sf_scr_scrub_valid && due_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= '0;
+    end else if (!reg_scr_enable) begin
+      due_q <= '0;
+    end else if (due_add != due_take) begin
+      due_q <= due_add ? due_q + 1'b1 : due_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_hold_q <= 1'b0;
+    end else if (sf_scr_deferred || interval_tick || !reg_scr_enable) begin
+      retry_hold_q <= sf_scr_deferred && reg_scr_enable;
+    end
+  end
+
+  // One probe at a time, and only once the previous scrub has sent all of
+  // its queries and a slot is free for the next.
+  assign probe_start = reg_scr_enable && due_q != '0 && !retry_hold_q && !scr_trk_probe_valid &&
+      !probe_wait_q && send_left_q == '0 && slot_idle != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,7 +182,7 @@ module cghn_scrub
     end
   end
 
-  // A deferred probe retries the same set at the next interval.
+  // A deferred probe retries the same set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scr_trk_probe_set <= '0;
@@ -148,9 +193,11 @@ module cghn_scrub
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scr_reg_probe_event <= 1'b0;
+      scr_reg_probe_event    <= 1'b0;
+      scr_reg_deferred_event <= 1'b0;
     end else begin
-      scr_reg_probe_event <= probe_fire;
+      scr_reg_probe_event    <= probe_fire;
+      scr_reg_deferred_event <= sf_scr_deferred;
     end
   end
 
@@ -159,17 +206,14 @@ module cghn_scrub
   // ==========================================================================
 
   // Lowest way still to send
-  always_comb begin
-    send_way    = '0;
-    send_onehot = '0;
-    for (int w = SF_WAYS - 1; w >= 0; w--) begin
-      if (send_left_q[w]) begin
-        send_way    = way_t'(w);
-        send_onehot = '0;
-        send_onehot[w] = 1'b1;
-      end
-    end
-  end
+  cghn_first_one #(
+      .N(SF_WAYS)
+  ) u_send_way (
+      .first_vector(send_left_q),
+      .first_found (send_found),
+      .first_onehot(send_onehot),
+      .first_index (send_way)
+  );
 
   assign scr_snp_req_valid   = send_left_q != '0;
   assign scr_snp_req.trk_idx = send_trk_q;
@@ -208,19 +252,26 @@ module cghn_scrub
   // ==========================================================================
 
   always_comb begin
-    slot_alloc = '0;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
+    for (int k = 0; k < SLOTS; k++) begin
       slot_idle[k] = slot_state_q[k] == SLOT_IDLE;
       slot_result[k]     = snp_scr_result_valid && slot_state_q[k] == SLOT_COLLECT &&
           slot_trk_q[k] == snp_scr_result.trk_idx;
       slot_want_clear[k] = slot_state_q[k] == SLOT_CLEAR;
       slot_want_done[k] = slot_state_q[k] == SLOT_DONE;
-      if (slot_idle[k]) begin
-        slot_alloc    = '0;
-        slot_alloc[k] = sf_scr_scrub_valid;
-      end
     end
   end
+
+  // Lowest idle slot
+  cghn_first_one #(
+      .N(SLOTS)
+  ) u_slot_idle (
+      .first_vector(slot_idle),
+      .first_found (slot_idle_found),
+      .first_onehot(slot_idle_first),
+      .first_index (slot_idle_index)
+  );
+
+  assign slot_alloc = sf_scr_scrub_valid ? slot_idle_first : '0;
 
   always_comb begin
     result_onehot = '0;

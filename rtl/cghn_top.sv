@@ -181,6 +181,7 @@ module cghn_top
   logic                            reg_scr_enable;
   logic            [         15:0] reg_scr_interval;
   logic                            scr_reg_probe_event;
+  logic                            scr_reg_deferred_event;
   logic            [          7:0] scr_reg_clear_count;
   logic                            mem_dbuf_wr_valid;
   dbuf_wr_t                        mem_dbuf_wr;
@@ -408,6 +409,7 @@ module cghn_top
       .scr_trk_done_valid (scr_trk_done_valid),
       .scr_trk_done_idx (scr_trk_done_idx),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count)
   );
 
@@ -604,6 +606,7 @@ module cghn_top
       .fen_reg_fence_event (fen_reg_fence_event),
       .sf_reg_backinv_event (sf_reg_backinv_event),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count),
       .mem_reg_bresp_error_event (mem_reg_bresp_error_event)
   );

@@ -26,6 +26,7 @@ module cghn_scrub_chk
     input logic                trk_scr_clear_ready,
     input logic                scr_trk_done_valid,
     input trk_t                scr_trk_done_idx,
+    input logic                scr_reg_deferred_event,
     input logic          [7:0] scr_reg_clear_count
 );
 
@@ -180,5 +181,10 @@ module cghn_scrub_chk
       clear_fire
   ))
   else $error("cghn_scrub: clear count without a clear");
+
+  assert property (@(posedge clk) disable iff (!rst_n) scr_reg_deferred_event == $past(
+      sf_scr_deferred
+  ))
+  else $error("cghn_scrub: deferral event does not follow the deferral");
 
 endmodule

@@ -5,36 +5,48 @@
 module tb_cghn_regs;
   import cghn_pkg::*;
 
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL           = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_SCRUB_INTERVAL = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TIMEOUT        = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_UNFENCE        = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FENCES     = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_UNMAPPED       = 12'hFFC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TIMEOUT = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNFENCE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ERRORS = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FENCES = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BACKINV = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_PROBES = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLEARS = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_DEFERRED = 12'h054;
+  localparam int COUNTERS = 6;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNMAPPED = 12'hFFC;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  apb_hn_psel;
-  logic                  apb_hn_penable;
-  logic                  apb_hn_pwrite;
-  logic [APB_ADDR_W-1:0] apb_hn_paddr;
-  logic [APB_DATA_W-1:0] apb_hn_pwdata;
-  logic [APB_DATA_W-1:0] hn_apb_prdata;
-  logic                  hn_apb_pready;
-  logic                  hn_apb_pslverr;
-  logic                  hn_soc_irq;
-  logic                  reg_scr_enable;
-  logic [          15:0] reg_scr_interval;
-  logic [ TIMEOUT_W-1:0] reg_all_timeout;
-  logic                  reg_fen_unfence_valid;
-  cl_t                   reg_fen_unfence_cluster;
-  logic                  reg_fen_synd_pop;
-  coh_state_e            fen_reg_coh_state       [N_CLUSTERS];
-  logic                  fen_reg_fence_event;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        apb_hn_psel;
+  logic                        apb_hn_penable;
+  logic                        apb_hn_pwrite;
+  logic       [APB_ADDR_W-1:0] apb_hn_paddr;
+  logic       [APB_DATA_W-1:0] apb_hn_pwdata;
+  logic       [APB_DATA_W-1:0] hn_apb_prdata;
+  logic                        hn_apb_pready;
+  logic                        hn_apb_pslverr;
+  logic                        hn_soc_irq;
+  logic                        reg_scr_enable;
+  logic       [          15:0] reg_scr_interval;
+  logic       [ TIMEOUT_W-1:0] reg_all_timeout;
+  logic                        reg_fen_unfence_valid;
+  cl_t                         reg_fen_unfence_cluster;
+  logic                        reg_fen_synd_pop;
+  coh_state_e                  fen_reg_coh_state       [N_CLUSTERS];
+  logic                        fen_reg_fence_event;
+  logic                        fen_reg_synd_event;
+  synd_src_e                   fen_reg_synd_src;
+  logic                        sf_reg_backinv_event;
+  logic                        scr_reg_probe_event;
+  logic                        scr_reg_deferred_event;
+  logic       [           7:0] scr_reg_clear_count;
 
-  int                    errors;
-  int                    unfences;
-  cl_t                   unfence_last;
+  int                          errors;
+  int                          unfences;
+  cl_t                         unfence_last;
 
   // ==========================================================================
   // Design
@@ -65,12 +77,13 @@ module tb_cghn_regs;
       .fen_reg_synd_valid       (1'b0),
       .fen_reg_synd             ('0),
       .fen_reg_synd_overflow    (1'b0),
-      .fen_reg_synd_event       (1'b0),
-      .fen_reg_synd_src         (SYN_INGRESS),
+      .fen_reg_synd_event       (fen_reg_synd_event),
+      .fen_reg_synd_src         (fen_reg_synd_src),
       .fen_reg_fence_event      (fen_reg_fence_event),
-      .sf_reg_backinv_event     (1'b0),
-      .scr_reg_probe_event      (1'b0),
-      .scr_reg_clear_count      (8'd0),
+      .sf_reg_backinv_event     (sf_reg_backinv_event),
+      .scr_reg_probe_event      (scr_reg_probe_event),
+      .scr_reg_deferred_event   (scr_reg_deferred_event),
+      .scr_reg_clear_count      (scr_reg_clear_count),
       .mem_reg_bresp_error_event(1'b0)
   );
 
@@ -132,6 +145,101 @@ module tb_cghn_regs;
   endtask
 
   // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  function automatic logic [APB_ADDR_W-1:0] counter_addr(int counter);
+    case (counter)
+      0:       return ADDR_CNT_ERRORS;
+      1:       return ADDR_CNT_FENCES;
+      2:       return ADDR_CNT_BACKINV;
+      3:       return ADDR_CNT_PROBES;
+      4:       return ADDR_CNT_CLEARS;
+      default: return ADDR_CNT_DEFERRED;
+    endcase
+  endfunction
+
+  // One event of a counter in the current cycle, with an amount for the
+  // clear count
+  task automatic drive_event(int counter, int amount);
+    fen_reg_synd_event     = counter == 0;
+    fen_reg_synd_src       = SYN_TIMEOUT;
+    fen_reg_fence_event    = counter == 1;
+    sf_reg_backinv_event   = counter == 2;
+    scr_reg_probe_event    = counter == 3;
+    scr_reg_clear_count    = (counter == 4) ? 8'(amount) : 8'd0;
+    scr_reg_deferred_event = counter == 5;
+  endtask
+
+  task automatic drive_idle();
+    fen_reg_synd_event     = 1'b0;
+    fen_reg_synd_src       = SYN_INGRESS;
+    fen_reg_fence_event    = 1'b0;
+    sf_reg_backinv_event   = 1'b0;
+    scr_reg_probe_event    = 1'b0;
+    scr_reg_clear_count    = 8'd0;
+    scr_reg_deferred_event = 1'b0;
+  endtask
+
+  // Each counter counts its own events only, clears on a write, and shows an
+  // event in the second cycle after it
+  task automatic test_counters();
+    logic [APB_DATA_W-1:0] data;
+    logic                  slverr;
+    int                    expected;
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      apb_write(counter_addr(counter), 32'h0);
+    end
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      expected = 0;
+      for (int n = 0; n < 5; n++) begin
+        @(negedge clk);
+        drive_event(counter, 3 + n);
+        expected += (counter == 4) ? 3 + n : 1;
+        @(negedge clk);
+        drive_idle();
+      end
+      repeat (2) @(negedge clk);
+      for (int other = 0; other < COUNTERS; other++) begin
+        apb_read(counter_addr(other), data, slverr);
+        if (slverr || data != 32'((other == counter) ? expected : 0)) begin
+          fail($sformatf("counter %0d reads %0d after events of counter %0d", other, data, counter
+               ));
+        end
+      end
+      apb_write(counter_addr(counter), 32'hFFFF_FFFF);
+      apb_read(counter_addr(counter), data, slverr);
+      if (data != 32'd0) fail($sformatf("counter %0d reads %0d after a clear", counter, data));
+    end
+
+    // Fence entries of the log do not count as errors
+    @(negedge clk);
+    fen_reg_synd_event = 1'b1;
+    fen_reg_synd_src   = SYN_FENCE;
+    @(negedge clk);
+    drive_idle();
+    repeat (2) @(negedge clk);
+    apb_read(ADDR_CNT_ERRORS, data, slverr);
+    if (data != 32'd0) fail($sformatf("a fence entry counted as an error, %0d", data));
+
+    // The event lag: a read held over the cycles after one deferral
+    @(negedge clk);
+    apb_hn_psel    = 1'b1;
+    apb_hn_penable = 1'b1;
+    apb_hn_pwrite  = 1'b0;
+    apb_hn_paddr   = ADDR_CNT_DEFERRED;
+    scr_reg_deferred_event = 1'b1;
+    @(negedge clk);
+    scr_reg_deferred_event = 1'b0;
+    if (hn_apb_prdata != 32'd0) fail("deferral counted in the first cycle after it");
+    @(negedge clk);
+    if (hn_apb_prdata != 32'd1) fail("deferral not counted in the second cycle after it");
+    apb_hn_psel    = 1'b0;
+    apb_hn_penable = 1'b0;
+    apb_write(ADDR_CNT_DEFERRED, 32'h0);
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -139,16 +247,16 @@ module tb_cghn_regs;
     logic [APB_DATA_W-1:0] data;
     logic                  slverr;
 
-    errors              = 0;
-    unfences            = 0;
-    unfence_last        = '0;
-    rst_n               = 1'b0;
-    apb_hn_psel         = 1'b0;
-    apb_hn_penable      = 1'b0;
-    apb_hn_pwrite       = 1'b0;
-    apb_hn_paddr        = '0;
-    apb_hn_pwdata       = '0;
-    fen_reg_fence_event = 1'b0;
+    errors         = 0;
+    unfences       = 0;
+    unfence_last   = '0;
+    rst_n          = 1'b0;
+    apb_hn_psel    = 1'b0;
+    apb_hn_penable = 1'b0;
+    apb_hn_pwrite  = 1'b0;
+    apb_hn_paddr   = '0;
+    apb_hn_pwdata  = '0;
+    drive_idle();
     foreach (fen_reg_coh_state[c]) fen_reg_coh_state[c] = COH_IDLE;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -194,6 +302,8 @@ module tb_cghn_regs;
     end
     apb_read(ADDR_CNT_FENCES, data, slverr);
     if (data != 32'd3) fail($sformatf("fence counter %0d", data));
+
+    test_counters();
 
     // Unmapped address
     apb_read(ADDR_UNMAPPED, data, slverr);

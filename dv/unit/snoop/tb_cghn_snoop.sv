@@ -35,10 +35,10 @@ module tb_cghn_snoop;
   snp_req_t             scr_snp_req;
   logic                 snp_scr_req_ready;
   cl_vec_t              hn_cl_snp_valid;
-  snp_flit_t            hn_cl_snp_flit       [N_CLUSTERS];
+  snp_flit_t            hn_cl_snp_flit         [N_CLUSTERS];
   cl_vec_t              cl_hn_snp_credit;
   cl_vec_t              ing_snp_srsp_valid;
-  srsp_msg_t            ing_snp_srsp         [N_CLUSTERS];
+  srsp_msg_t            ing_snp_srsp           [N_CLUSTERS];
   logic                 snp_trk_result_valid;
   snp_result_t          snp_trk_result;
   logic                 snp_scr_result_valid;
@@ -65,6 +65,7 @@ module tb_cghn_snoop;
   logic                 scr_trk_done_valid;
   trk_t                 scr_trk_done_idx;
   logic                 scr_reg_probe_event;
+  logic                 scr_reg_deferred_event;
   logic          [ 7:0] scr_reg_clear_count;
 
   // ==========================================================================
@@ -101,28 +102,29 @@ module tb_cghn_snoop;
   );
 
   cghn_scrub u_scrub (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .reg_scr_enable      (reg_scr_enable),
-      .reg_scr_interval    (reg_scr_interval),
-      .scr_trk_probe_valid (scr_trk_probe_valid),
-      .scr_trk_probe_set   (scr_trk_probe_set),
-      .trk_scr_probe_ready (trk_scr_probe_ready),
-      .sf_scr_scrub_valid  (sf_scr_scrub_valid),
-      .sf_scr_scrub        (sf_scr_scrub),
-      .sf_scr_deferred     (sf_scr_deferred),
-      .scr_snp_req_valid   (scr_snp_req_valid),
-      .scr_snp_req         (scr_snp_req),
-      .snp_scr_req_ready   (snp_scr_req_ready),
-      .snp_scr_result_valid(snp_scr_result_valid),
-      .snp_scr_result      (snp_scr_result),
-      .scr_trk_clear_valid (scr_trk_clear_valid),
-      .scr_trk_clear       (scr_trk_clear),
-      .trk_scr_clear_ready (trk_scr_clear_ready),
-      .scr_trk_done_valid  (scr_trk_done_valid),
-      .scr_trk_done_idx    (scr_trk_done_idx),
-      .scr_reg_probe_event (scr_reg_probe_event),
-      .scr_reg_clear_count (scr_reg_clear_count)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reg_scr_enable        (reg_scr_enable),
+      .reg_scr_interval      (reg_scr_interval),
+      .scr_trk_probe_valid   (scr_trk_probe_valid),
+      .scr_trk_probe_set     (scr_trk_probe_set),
+      .trk_scr_probe_ready   (trk_scr_probe_ready),
+      .sf_scr_scrub_valid    (sf_scr_scrub_valid),
+      .sf_scr_scrub          (sf_scr_scrub),
+      .sf_scr_deferred       (sf_scr_deferred),
+      .scr_snp_req_valid     (scr_snp_req_valid),
+      .scr_snp_req           (scr_snp_req),
+      .snp_scr_req_ready     (snp_scr_req_ready),
+      .snp_scr_result_valid  (snp_scr_result_valid),
+      .snp_scr_result        (snp_scr_result),
+      .scr_trk_clear_valid   (scr_trk_clear_valid),
+      .scr_trk_clear         (scr_trk_clear),
+      .trk_scr_clear_ready   (trk_scr_clear_ready),
+      .scr_trk_done_valid    (scr_trk_done_valid),
+      .scr_trk_done_idx      (scr_trk_done_idx),
+      .scr_reg_probe_event   (scr_reg_probe_event),
+      .scr_reg_deferred_event(scr_reg_deferred_event),
+      .scr_reg_clear_count   (scr_reg_clear_count)
   );
 
   // ==========================================================================
@@ -155,6 +157,8 @@ module tb_cghn_snoop;
   trk_t                 done_log              [         $];
   int                   clear_count_sum = 0;
   int                   probe_events = 0;
+  int                   deferred_events = 0;
+  int                   deferred_answers = 0;
 
   // Snoop wait bound: flits and cycles without a credit, counted per cluster
   int                   credit_returned       [N_CLUSTERS];
@@ -173,9 +177,17 @@ module tb_cghn_snoop;
   int                   waits_checked = 0;
   int                   worst_slack = 1 << 30;
 
+  // Slow clusters: credit and answer a fixed delay after each snoop
+  int                   slow_delay            [N_CLUSTERS];
+  int                   slow_credit_q         [N_CLUSTERS]          [         $];
+  int                   tick_period = 0;
+
   // Tracker and snoop filter model of the scrub side
   answer_item_t         answer_q              [         $];
   int                   answer_due = -1;
+  logic                 rate_mode = 1'b0;
+  logic                 rate_defer = 1'b0;
+  int                   scrubs_seen = 0;
   logic                 random_stall;
 
   // ==========================================================================
@@ -229,6 +241,16 @@ module tb_cghn_snoop;
           if (auto_credit[c]) begin
             credit_auto[c]++;
           end
+          if (slow_delay[c] != 0) begin
+            resp_item_t item;
+            item.msg.op      = SRSP_SNP_RESP;
+            item.msg.trk_idx = hn_cl_snp_flit[c].trk_idx;
+            item.msg.way     = hn_cl_snp_flit[c].way;
+            item.msg.state   = CL_I;
+            item.not_before  = cycle + slow_delay[c];
+            manual_q[c].push_back(item);
+            slow_credit_q[c].push_back(cycle + slow_delay[c]);
+          end
         end
       end
       if (snp_trk_result_valid) begin
@@ -256,6 +278,9 @@ module tb_cghn_snoop;
       end
       clear_count_sum <= clear_count_sum + int'(scr_reg_clear_count);
       probe_events    <= probe_events + int'(scr_reg_probe_event);
+      deferred_events <= deferred_events + int'(scr_reg_deferred_event);
+      deferred_answers <= deferred_answers + int'(sf_scr_deferred);
+      scrubs_seen <= scrubs_seen + int'(sf_scr_scrub_valid);
     end
   end
 
@@ -370,7 +395,14 @@ module tb_cghn_snoop;
   always @(negedge clk) begin
     lfsr_state = next_random(lfsr_state);
 
+    if (tick_period != 0) begin
+      fen_all_tick = (cycle % tick_period) == 0;
+    end
     for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (slow_credit_q[c].size() != 0 && slow_credit_q[c][0] <= cycle) begin
+        void'(slow_credit_q[c].pop_front());
+        credit_manual[c]++;
+      end
       cl_hn_snp_credit[c] = 1'b0;
       if (!fen_all_active[c]) begin
         credit_sent[c] = credit_manual[c] + credit_auto[c];
@@ -407,7 +439,18 @@ module tb_cghn_snoop;
     sf_scr_scrub_valid  = 1'b0;
     sf_scr_deferred     = 1'b0;
     sf_scr_scrub        = '0;
-    if (answer_due == cycle) begin
+    if (answer_due == cycle && rate_mode) begin
+      // Every second probe is deferred, the others scrub a set with nothing
+      // to query
+      rate_defer = !rate_defer;
+      if (rate_defer) begin
+        sf_scr_deferred = 1'b1;
+      end else begin
+        sf_scr_scrub_valid = 1'b1;
+        sf_scr_scrub       = make_scrub(6'd56 + 6'(scrubs_seen % 8), '0);
+        sf_scr_scrub.set   = probe_log[probe_log.size()-1];
+      end
+    end else if (answer_due == cycle) begin
       if (answer_q.size() == 0 || answer_q[0].deferred) begin
         sf_scr_deferred = 1'b1;
         if (answer_q.size() != 0) begin
@@ -1116,13 +1159,54 @@ module tb_cghn_snoop;
     end
     timeout_log.delete();
     expect_synd(SYN_TIMEOUT, 1, 6'd51, 3'd1);
+
+    // The fence that follows completes the snoop, and it never leaves
+    step(3);
+    expect_no_result(6'd51);
+    fence_cluster(1);
     expect_result(6'd51, 6'b00_0010, '0, 6'b00_0010);
+    step(6);
     auto_credit[1] = 1'b1;
-    credit_manual[1] += 4;
+    join_cluster(1, 4);
     step(20);
     expect_no_snoop(1);
     step(5);
     expect_quiet("unsent timeout");
+  endtask
+
+  // A slow cluster that keeps to every timed wait is never fenced, however
+  // long its backlog: 56 snoops, 4 credits, each credit and answer coming
+  // 100 cycles after the snoop, and a tick every 128 cycles
+  task automatic test_slow_cluster();
+    line_t line;
+    int    start;
+    line = 32'h0000_3000;
+    fence_cluster(2);
+    step(6);
+    auto_credit[2] = 1'b0;
+    join_cluster(2, 4);
+    slow_delay[2] = 100;
+    tick_period   = 128;
+    for (int i = 0; i < 56; i++) begin
+      trk_request(trk_t'(i), 3'd0, SNP_SHARED, line + i, 6'b00_0100);
+    end
+    start = cycle;
+    while (trk_results.size() < 56 && cycle - start < 3000) begin
+      step();
+    end
+    if (timeout_log.size() != 0) begin
+      fail($sformatf("slow cluster timed out, pulse %b", timeout_log[0]));
+      timeout_log.delete();
+    end
+    for (int i = 0; i < 56; i++) begin
+      expect_result(trk_t'(i), 6'b00_0100, '0, '0);
+    end
+    rx_q[2].delete();
+    tick_period = 0;
+    slow_delay[2] = 0;
+    auto_credit[2] = 1'b1;
+    step(120);
+    expect_quiet("slow cluster");
   endtask
 
   // Block reset while snoops wait for credits and answers
@@ -1363,6 +1447,39 @@ module tb_cghn_snoop;
     expect_quiet("scrub");
   endtask
 
+  // Half the probes deferred: the scrub rate still holds at one set per
+  // interval
+  task automatic test_scrub_rate();
+    int start_scrubs;
+    int scrubs;
+    int deferrals;
+    rate_mode        = 1'b1;
+    reg_scr_interval = 16'd16;
+    reg_scr_enable   = 1'b1;
+    step(100);
+    start_scrubs = scrubs_seen;
+    deferrals    = deferred_answers;
+    step(1600);
+    scrubs    = scrubs_seen - start_scrubs;
+    deferrals = deferred_answers - deferrals;
+    $display("SCRUB_RATE %0d scrubs and %0d deferrals in 1600 cycles at an interval of 16", scrubs,
+             deferrals);
+    if (scrubs < 99 || scrubs > 101) begin
+      fail($sformatf("%0d scrubs in 1600 cycles at an interval of 16, expected 100", scrubs));
+    end
+    if (deferrals < 90) begin
+      fail($sformatf("only %0d probes deferred, every second one should be", deferrals));
+    end
+    reg_scr_enable = 1'b0;
+    step(40);
+    rate_mode = 1'b0;
+    if (deferred_events != deferred_answers) begin
+      fail($sformatf("%0d deferral events for %0d deferrals", deferred_events, deferred_answers));
+    end
+    step(5);
+    expect_quiet("scrub rate");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1383,6 +1500,7 @@ module tb_cghn_snoop;
     auto_answer       = '0;
     random_stall      = 1'b0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
+      slow_delay[c]    = 0;
       credit_manual[c] = 0;
       credit_auto[c]   = 0;
       credit_sent[c]   = 0;
@@ -1412,8 +1530,10 @@ module tb_cghn_snoop;
     test_per_target();
     test_unsent_fence();
     test_unsent_timeout();
+    test_slow_cluster();
     test_reset();
     test_scrub();
+    test_scrub_rate();
 
     step(10);
     if (waits_checked == 0) begin
