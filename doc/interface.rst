@@ -346,10 +346,39 @@ it did not get.
 7.3 Snoop responses that the home refuses
 -----------------------------------------
 
-A response from a cluster the snoop did not target, a second response to
-one snoop, and a response whose state or data breaks the table of section 7.1
+A response from a cluster the snoop did not target, a response that arrives
+before the home has sent the snoop to that cluster, a second response to one
+snoop, and a response whose state or data breaks the table of section 7.1
 are logged in the syndrome log and dropped. The snoop stays outstanding and
 times out if no valid response follows.
+
+7.4 Snoop issue
+---------------
+
+Snoops are sent to each target on its own. A snoop to cluster H never waits
+for the credits, answers or fence of another cluster, so a cluster that
+holds back its SNP credits delays only its own snoops. Snoops to one cluster
+are sent in an order that the specification leaves free. Two snoops of one
+line are never outstanding together (section 11).
+
+The snoop wait of H is counted from the cycle t0 in which the home takes the
+snoop into its snoop engine (the handshake of ``trk_snp_req`` or
+``scr_snp_req`` at ``cghn_snoop``) to the cycle t1 in which
+``hn_cl_snp_valid[H]`` is high with that snoop's ID. While H stays joined
+and not fenced, the wait is bounded as follows::
+
+   t1 - t0 <= 4 + F + Z
+
+F is the number of SNP flits sent to H in cycles t0+1 to t1-1. Z is the
+number of cycles from t0+1 to t1-1 in which the home holds no SNP credit of
+H, which is the case in cycle t when the SNP credit pulses of H before cycle
+t, counted since H's join, equal the SNP flits sent to H up to and including
+cycle t. No term of the bound belongs to another cluster.
+
+Waits before t0 are not part of the snoop wait. A request waits for an
+earlier transaction of its line, and a request of a set waits for a scrub
+query of that set (section 11), so those waits can depend on the cluster
+that the earlier transaction or query snoops.
 
 8 Home protocol
 ===============
@@ -509,6 +538,12 @@ limit advances a three-bit age of each wait, so a wait times out between
 seven and eight eighths of the limit after the tick that follows its start,
 and at most 1,024 cycles after it starts at the reset value. A cluster that
 misses a wait is fenced.
+
+A snoop that waits for a SNP credit is a downstream-credit wait of its
+cluster, which restarts whenever the home holds a credit of that cluster.
+The wait for the answers of a snoop starts once the snoop has been sent to
+every target. A cluster that returns its credits and answers within the
+limit is therefore never fenced, however many snoops wait for it.
 
 9.4 Fencing
 -----------

@@ -139,7 +139,73 @@ requests are admitted round-robin over clusters. A lookup that cannot
 allocate parks and is woken by the next retirement on its set or the next
 free internal entry.
 
-6 Data path
+6 Snoop engine
+==============
+
+The snoop engine holds one collection entry for each tracker index and one
+for each way of each scrub row, TRK_DEPTH + INT_DEPTH x SF_WAYS entries in
+all (128 at the default build). A request is taken from its input register
+as soon as its entry is free, whatever the state of its targets, and the
+tracker and scrubber inputs share one take a cycle through a round-robin
+arbiter. The take stores the op, line and way of the snoop in the entry and
+sets a pending bit and an unsent bit for every target that is joined and
+not fenced. A target that is fenced or not joined is completed at once as
+timed out.
+
+Every cluster has its own send port. Each cycle the port picks one entry
+whose unsent bit for that cluster is set, with a round-robin arbiter over
+all entries. When the cluster is joined, not fenced and holds a credit, the
+port builds the SNP flit from the entry through a one-hot AND-OR select,
+loads its output register, takes the credit and clears the unsent bit. No
+port waits for another, and there is no snoop FIFO, so a cluster that holds
+back its credits delays only its own snoops. An unsent snoop waits at most
+one send for every other entry with a snoop for the same cluster.
+
+An answer is accepted from a target that is still pending and whose snoop
+has left, if it is legal for the op. Anything else is refused and logged.
+A target that is fenced or leaves has its pending and unsent bits cleared
+and counts as timed out. Each port ages its credit wait on the fence unit's
+tick while it has a snoop to send and no credit, and restarts the age
+whenever a credit is there. Each entry ages its answer wait once its snoop
+has left to every target. Either age reaching its end raises the cluster's
+timeout, which fences it. An entry whose pending bits are all clear reports
+its merged result. Tracker and scrub results leave on their own outputs,
+one entry a cycle each.
+
+The storage and selection of the send ports at the default build are given
+below.
+
+===========================  ==================================================
+Item                         Size
+===========================  ==================================================
+payload store                line, op and way of 64 tracker entries, line of
+                             64 scrub entries
+unsent bits                  128 entries by 6 clusters
+pick                         one 128-input round-robin arbiter per cluster
+flit select                  one 128-input AND-OR per cluster
+===========================  ==================================================
+
+7 Scrubber
+==========
+
+The scrubber walks the sets in order, one probe at a time. A probe takes an
+internal tracker entry and a scrub slot, and the snoop filter answers it
+with the ways whose holders are to be queried. The scrubber sends one
+SnpQuery request per way, collects the results in its slot, sends one clear
+op with the presence bits of every target that answered I, and then frees
+the entry.
+
+The interval counter runs freely while the scrubber is enabled and makes a
+probe due at the end of every interval. Up to four due probes are kept. A
+probe is issued whenever one is due, no probe is outstanding, the previous
+scrub has sent all of its queries and a slot is free. A probe that the
+snoop filter defers stays due, and the next probe of the same set waits for
+the end of the next interval, so that a set that keeps being deferred takes
+no more than one op slot an interval. The probe rate therefore holds at the
+programmed interval under load, as long as fewer than half the probes are
+deferred. Every deferral is counted in ``CNT_DEFERRED``.
+
+8 Data path
 ===========
 
 The data buffer has one bank per beat, each a 1R1W array of TRK_DEPTH lines
@@ -162,7 +228,7 @@ AXI R and AXI W              0.43 beats per cycle    1 beat per cycle each
 tracker entries              about 22                56
 ===========================  ======================  ======================
 
-7 Physical plan
+9 Physical plan
 ===============
 
 The default build uses eight ``fakeram7_256x256``, four ``fakeram_512x8``
