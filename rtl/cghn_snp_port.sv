@@ -40,10 +40,6 @@ module cghn_snp_port
   logic                            cluster_alive;
   logic                            credit_clear;
   logic                            credit_avail;
-  // Only the nonzero flag of the count is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic      [       CREDIT_W-1:0] credit_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                            send_s0;
   snp_flit_t                       flit_s0;
 
@@ -84,7 +80,8 @@ module cghn_snp_port
 
   assign credit_clear  = !cluster_active || cluster_join;
 
-  cghn_credit #(
+  // Returns past the most a cluster may grant are dropped, not wrapped.
+  cghn_credit_sat #(
       .MAX(DN_CREDIT_MAX)
   ) u_credit (
       .clk          (clk),
@@ -92,7 +89,6 @@ module cghn_snp_port
       .credit_clear (credit_clear),
       .credit_return(cl_hn_snp_credit),
       .credit_take  (send_s0),
-      .credit_count (credit_count),
       .credit_avail (credit_avail)
   );
 

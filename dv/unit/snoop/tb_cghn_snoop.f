@@ -5,7 +5,6 @@ rtl/macro/fakeregfile_64x64.sv
 rtl/prim/cghn_fifo.sv
 rtl/prim/cghn_first_one.sv
 rtl/prim/cghn_rr_arb.sv
-rtl/prim/cghn_first_one.sv
 rtl/prim/cghn_credit.sv
 rtl/prim/cghn_credit_sat.sv
 rtl/prim/cghn_ram_1p.sv
