@@ -31,29 +31,56 @@ package cghn_cluster_pkg;
     trk_t       trk_idx;
     grant_e     grant;
     cl_state_e  state_at_issue;
+    bit         holds_line;
+    bit         crossed;
+    int         synd_tag = -1;
+    cl_vec_t    presence_at_issue;
+    longint     sent;
   endclass
 
   typedef struct {
     req_flit_t flit;
     bit        no_credit;
     int        ticket;
+    fault_e    fault;
+    line_key_t line;
+    int        dup_txid;
   } req_item_t;
 
+  // A flit with bad_sources set is faulty, and the home may log it under
+  // any of those syndrome sources
   typedef struct {
     srsp_flit_t flit;
     bit         is_ack;
+    line_key_t  line;
+    int         bad_sources;
   } srsp_item_t;
 
   typedef struct {
     wdat_flit_t flit;
     line_key_t  line;
     bit         wb_last;
+    int         bad_sources;
+    bit         bad_optional;
   } wdat_item_t;
 
   typedef struct {
     snp_flit_t flit;
     longint    due;
+    longint    received;
   } snoop_item_t;
+
+  // Flit of a late snoop answer, sent when due whatever the link state
+  typedef struct {
+    bit         is_srsp;
+    srsp_flit_t srsp;
+    wdat_flit_t wdat;
+    line_key_t  line;
+    longint     due;
+  } late_item_t;
+
+  // Cycles before a fence in which a sent flit may still be discarded
+  localparam int FENCE_DISCARD = 32;
 
   class cghn_cluster;
 
@@ -98,6 +125,22 @@ package cghn_cluster_pkg;
     int unsigned missing_snoop_pct;
     int unsigned wrong_snoop_pct;
     bit          keep_req_in_reset;
+
+    // Misbehaviour in random traffic, each a chance in percent. A fault that
+    // the home logs is sent only while few log entries are awaited.
+    bit          misbehaving;
+    int unsigned req_fault_pct;
+    int unsigned join_fault_pct;
+    int unsigned illegal_pct;
+    int unsigned dup_id_pct;
+    int unsigned srsp_parity_pct;
+    int unsigned wdat_parity_pct;
+    int unsigned missing_data_pct;
+    int unsigned late_snoop_pct;
+    int unsigned late_delay       = 2000;
+    int unsigned fatal_quiet;
+    int unsigned synd_room        = 6;
+    bit          clear_poison_on;
 
     // ========================================================================
     // Port values
@@ -154,6 +197,17 @@ package cghn_cluster_pkg;
     srsp_item_t  srsp_q[$];
     wdat_item_t  wdat_q[$];
     snoop_item_t snoops[$];
+    late_item_t  late_q[$];
+
+    // Lines whose snoop data was held back, dirty or clean
+    bit          withheld[line_key_t];
+
+    // First fault that leaves the home waiting, and first wait it owes
+    longint      fatal_since = -1;
+    longint      owed_since = -1;
+
+    // Fence identifier bits that the faults so far allow: snoop, write data
+    int          fence_bits;
 
     // Upstream credits held, downstream credits usable by the home
     int          req_count;
@@ -295,14 +349,18 @@ package cghn_cluster_pkg;
         endcase
         txns[txid] = txn;
 
-        if (txn.expect_err == ERR_NONE) begin
+        // Requests that reach the snoop filter hold the line
+        if (txn.expect_err inside {ERR_NONE, ERR_ILLEGAL}) begin
           if (busy.exists(line)) begin
             rm.fail($sformatf("cluster %0d: request for busy line %h", id, line));
           end
           busy[line] = txid;
+          txn.holds_line = 1'b1;
           if (!rm.pending.exists(line)) rm.pending[line] = 0;
           rm.pending[line]++;
-          start_request(txn, fault);
+          txn.presence_at_issue = rm.presence_of(line);
+          rm.note(line, id, NOTE_REQUEST, int'(op), -1, CL_I, WDAT_INVALID);
+          if (txn.expect_err == ERR_NONE) start_request(txn, fault);
         end
       end
 
@@ -315,6 +373,9 @@ package cghn_cluster_pkg;
       item.flit        = req_with_parity(item.flit);
       item.no_credit   = fault == FAULT_NO_CREDIT;
       item.ticket      = ticket;
+      item.fault       = fault;
+      item.line        = line;
+      item.dup_txid    = fault == FAULT_DUP_ID ? txid : -1;
       case (fault)
         FAULT_PARITY:  item.flit.parity = ~item.flit.parity;
         FAULT_OFFSET: begin
@@ -437,6 +498,10 @@ package cghn_cluster_pkg;
       if (!random_on || ops_left == 0 || pool.size() == 0) return;
       if (txns.size() >= max_outstanding) return;
       if ($urandom_range(99) >= issue_pct) return;
+      if (misbehaving && random_fault()) begin
+        ops_left--;
+        return;
+      end
 
       line = pool[$urandom_range(pool.size() - 1)];
       if (busy.exists(line) || wbb_state.exists(line)) return;
@@ -450,9 +515,9 @@ package cghn_cluster_pkg;
           end else if (roll < cmo_pct) begin
             random_cmo(line);
           end else if (roll < cmo_pct + store_pct) begin
-            void'(read_unique(line));
+            maybe_duplicate(read_unique(line));
           end else begin
-            void'(read_shared(line));
+            maybe_duplicate(read_shared(line));
           end
         end
         CL_S: begin
@@ -513,11 +578,21 @@ package cghn_cluster_pkg;
       results[txn.ticket].grant = grant;
       results[txn.ticket].err   = err;
       results[txn.ticket].ended = cycle;
-      if (txn.expect_err == ERR_NONE) begin
+      if (txn.holds_line) begin
         busy.delete(txn.line);
         rm.pending[txn.line]--;
+        rm.note(txn.line, id, NOTE_END, int'(txn.op), int'(txn.trk_idx), CL_I, WDAT_INVALID);
       end
       txns.delete(txn.txid);
+
+      // A duplicate not yet sent would now be a fresh request, so it is withdrawn
+      for (int i = req_q.size() - 1; i >= 0; i--) begin
+        if (req_q[i].dup_txid == txn.txid) begin
+          results[req_q[i].ticket].ended = cycle;
+          if (--dup_owed[txn.txid] == 0) dup_owed.delete(txn.txid);
+          req_q.delete(i);
+        end
+      end
     endfunction
 
     function void queue_ack(trk_t trk_idx);
@@ -528,7 +603,23 @@ package cghn_cluster_pkg;
       item.flit.state   = CL_I;
       item.flit         = srsp_with_parity(item.flit);
       item.is_ack       = 1'b1;
-      srsp_q.push_back(item);
+      item.line         = '0;
+      item.bad_sources  = 0;
+
+      // A snoop response naming the index of this CompAck, which no snoop uses
+      if (misbehaving && wrong_snoop_pct != 0 && $urandom_range(99) < wrong_snoop_pct && room()) begin
+        srsp_item_t wrong;
+        wrong.flit.op      = SRSP_SNP_RESP;
+        wrong.flit.trk_idx = trk_idx;
+        wrong.flit.way     = '0;
+        wrong.flit.state   = CL_I;
+        wrong.flit         = srsp_with_parity(wrong.flit);
+        wrong.is_ack       = 1'b0;
+        wrong.line         = '0;
+        wrong.bad_sources  = 1 << SYN_BAD_SRSP;
+        srsp_q.push_back(wrong);
+      end
+      push_srsp(item);
       rm.trk_claim(id, trk_idx, "CompAck");
     endfunction
 
@@ -537,6 +628,7 @@ package cghn_cluster_pkg;
       cl_state_e state;
       line_key_t line;
       line = txn.line;
+      if (txn.expect_err != ERR_NONE) served_faulty(txn);
 
       case (txn.op)
         REQ_READ_SHARED: begin
@@ -556,7 +648,7 @@ package cghn_cluster_pkg;
         end
       endcase
 
-      rm.check_not_poisoned(id, txn.op, line, txn.issued);
+      rm.check_not_poisoned(id, txn.op, line, txn.sent);
       rm.check_data(id, line, data, $sformatf("CompData for op %0d", txn.op));
       lines_read++;
 
@@ -569,6 +661,9 @@ package cghn_cluster_pkg;
       cache_data[line]  = data;
       rm.set_hold(id, line, state);
       if (state != CL_S) rm.check_sole(id, line, txn.grant.name());
+      rm.exact_check(id, txn.op, line, txn.issued, txn.trk_idx, 1'b1, txn.grant,
+                     txn.presence_at_issue);
+      rm.presence_granted(id, line, txn.grant);
 
       queue_ack(txn.trk_idx);
       if (silent_after_read) silent = 1'b1;
@@ -626,7 +721,7 @@ package cghn_cluster_pkg;
         RSP_ERROR: take_error(txn, flit.err);
         RSP_COMP: begin
           if (txn.expect_err != ERR_NONE) served_faulty(txn);
-          else take_comp(txn, flit);
+          if (txn.expect_err == ERR_NONE) take_comp(txn, flit);
         end
         RSP_WR_GRANT: begin
           if (txn.expect_err != ERR_NONE) served_faulty(txn);
@@ -636,7 +731,13 @@ package cghn_cluster_pkg;
       endcase
     endfunction
 
+    // An illegal request is legal again once a snoop took the owner's copy
     function void served_faulty(cghn_txn txn);
+      if (txn.expect_err == ERR_ILLEGAL && txn.crossed) begin
+        rm.cancel_synd(txn.synd_tag);
+        txn.expect_err = ERR_NONE;
+        return;
+      end
       rm.fail($sformatf("cluster %0d: request ID %0d expecting error %0d was served", id, txn.txid,
                         txn.expect_err));
     endfunction
@@ -645,7 +746,7 @@ package cghn_cluster_pkg;
       line_key_t line;
       cl_state_e state;
       line = txn.line;
-      rm.check_not_poisoned(id, txn.op, line, txn.issued);
+      rm.check_not_poisoned(id, txn.op, line, txn.sent);
 
       case (txn.op)
         REQ_UPGRADE: begin
@@ -660,13 +761,21 @@ package cghn_cluster_pkg;
           cache_state[line] = state;
           rm.set_hold(id, line, state);
           rm.check_sole(id, line, flit.grant.name());
+          rm.exact_check(id, txn.op, line, txn.issued, flit.trk_idx, 1'b0, flit.grant,
+                         txn.presence_at_issue);
+          rm.presence_granted(id, line, flit.grant);
           cover_event(flit.grant == GRANT_UD ? EV_UPGRADE_COMP_UD : EV_UPGRADE_COMP_UC);
           queue_ack(flit.trk_idx);
           if (silent_after_read) silent = 1'b1;
           finish(txn, END_COMP, flit.grant, ERR_NONE);
           if (txn.store_after) store(line);
         end
-        REQ_EVICT: finish(txn, END_COMP, flit.grant, ERR_NONE);
+        REQ_EVICT: begin
+          // An Evict sent as an illegal request drops what the snoop left
+          if (txn.crossed && state_of(line) != CL_I) drop(line);
+          rm.presence_clear(id, line);
+          finish(txn, END_COMP, flit.grant, ERR_NONE);
+        end
         REQ_CLEAN_SHARED: begin
           rm.check_mem_current(id, line, txn.issued, "CleanShared");
           cover_event(EV_CLEAN_SHARED);
@@ -675,12 +784,14 @@ package cghn_cluster_pkg;
         REQ_CLEAN_INVALID: begin
           rm.check_mem_current(id, line, txn.issued, "CleanInvalid");
           rm.check_gone(id, line, txn.issued, "CleanInvalid");
+          rm.presence_none(line);
           cover_event(EV_CLEAN_INVALID);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         REQ_MAKE_INVALID: begin
           rm.check_gone(id, line, txn.issued, "MakeInvalid");
-          rm.make_invalid_done(line);
+          rm.make_invalid_done(line, txn.sent);
+          rm.presence_none(line);
           cover_event(EV_MAKE_INVALID);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
@@ -715,15 +826,22 @@ package cghn_cluster_pkg;
         default:      cover_event(EV_WB_INVALID);
       endcase
       rm.trk_claim(id, flit.trk_idx, "write data");
+
+      // Dirty data of a non-owner is logged once for the line or per beat
+      if (wbb_illegal.exists(line)) rm.presence_unsure(line);
+      else rm.presence_clear(id, line);
       for (int beat = 0; beat < BEATS; beat++) begin
-        item.flit.trk_idx = flit.trk_idx;
-        item.flit.beat    = beat_t'(beat);
-        item.flit.state   = data_state;
-        item.flit.data    = data_state == WDAT_INVALID ? '0 : wbb_data[line][beat*DATA_W+:DATA_W];
-        item.flit         = wdat_with_parity(item.flit);
-        item.wb_last      = beat == BEATS - 1;
-        item.line         = line;
-        wdat_q.push_back(item);
+        item.flit.trk_idx  = flit.trk_idx;
+        item.flit.beat     = beat_t'(beat);
+        item.flit.state    = data_state;
+        item.flit.data     = data_state == WDAT_INVALID ? '0 : wbb_data[line][beat*DATA_W+:DATA_W];
+        item.flit          = wdat_with_parity(item.flit);
+        item.wb_last       = beat == BEATS - 1;
+        item.line          = line;
+        item.bad_sources   = wbb_illegal.exists(line) ?
+            (1 << SYN_ILLEGAL) | (1 << SYN_BAD_WDAT) : 0;
+        item.bad_optional  = beat != 0;
+        push_wdat(item);
       end
       wbb_state.delete(line);
       wbb_data.delete(line);
@@ -764,6 +882,14 @@ package cghn_cluster_pkg;
         rm.fail($sformatf("cluster %0d: op %0d of line %h got error %0d, holders %s", id, txn.op,
                           line, err, rm.holders_text(line)));
       end
+      rm.presence_unsure(line);
+      if (err == ERR_POISON) begin
+        void'(rm.expect_synd(1 << SYN_POISON, -1, id, -1, 0, longint'(line), 1'b0, "poison"));
+      end
+      if (err == ERR_SET_FULL) begin
+        void'(rm.expect_synd(1 << SYN_SET_FULL, -1, id, int'(line) % SF_SETS, 'hfff, -1, 1'b0,
+                             "set full", 1'b1));
+      end
 
       // The line counts as not held after an error
       if (wbb_state.exists(line)) begin
@@ -778,15 +904,22 @@ package cghn_cluster_pkg;
         drop(line);
       end
       finish(txn, END_ERROR, GRANT_I, err);
+
+      // Software clears the poison that a healthy requester met
+      if (clear_poison_on && err == ERR_POISON && link == LINK_ON && !busy.exists(line)) begin
+        void'(request(REQ_MAKE_INVALID, line));
+      end
     endfunction
 
     // ========================================================================
     // Snoops
     // ========================================================================
 
-    function void answer_snoop(snp_flit_t flit);
+    function void answer_snoop(snp_flit_t flit, longint received);
       line_key_t   line;
       bit          in_wbb;
+      bit          late;
+      bit          no_data;
       cl_state_e   state;
       cl_state_e   next;
       wdat_state_e data_state;
@@ -800,7 +933,13 @@ package cghn_cluster_pkg;
       end
       last_snoop[line] = flit.op;
 
-      if (missing_snoop_pct != 0 && $urandom_range(99) < missing_snoop_pct) return;
+      // Never answered
+      if (fatal_allowed() && missing_snoop_pct != 0 && $urandom_range(99) < missing_snoop_pct) begin
+        trace(line, $sformatf("cluster %0d leaves snoop trk %0d unanswered", id, flit.trk_idx));
+        note_fatal(received, 1);
+        rm.note(line, id, NOTE_SNOOP_ODD, int'(flit.op), int'(flit.trk_idx), CL_I, WDAT_INVALID);
+        return;
+      end
 
       in_wbb = wbb_state.exists(line);
       state  = state_of(line);
@@ -865,6 +1004,22 @@ package cghn_cluster_pkg;
       if (data_state == WDAT_DIRTY) cover_event(EV_SNP_DIRTY_DATA);
       if (data_state == WDAT_CLEAN) cover_event(EV_SNP_CLEAN_DATA);
 
+      // Answer held back past the timeout, or data promised and never sent
+      late = fatal_allowed() && late_snoop_pct != 0 && $urandom_range(99) < late_snoop_pct;
+      no_data = !late && fatal_allowed() && data_state != WDAT_INVALID && missing_data_pct != 0 &&
+          $urandom_range(99) < missing_data_pct;
+      // Snoop data that never comes may count as a snoop or a write data wait
+      if (late || no_data) begin
+        note_fatal(received, no_data ? 3 : 1);
+        if (data_state != WDAT_INVALID) begin
+          withheld[line] = (withheld.exists(line) && withheld[line]) || data_state == WDAT_DIRTY;
+        end
+        trace(line, $sformatf("cluster %0d %s trk %0d", id, late ? "answers late" :
+                              "sends no snoop data", flit.trk_idx));
+      end
+      rm.note(line, id, late || no_data ? NOTE_SNOOP_ODD : NOTE_SNOOP, int'(flit.op),
+              int'(flit.trk_idx), flit.op == SNP_QUERY ? state : next, data_state);
+
       // New state, in the write-back buffer or the cache
       if (in_wbb) begin
         wbb_state[line] = next;
@@ -875,16 +1030,13 @@ package cghn_cluster_pkg;
         cache_state[line] = next;
       end
       rm.set_hold(id, line, next);
+      if (busy.exists(line) && txns[busy[line]].expect_err == ERR_ILLEGAL && next != CL_O) begin
+        txns[busy[line]].crossed = 1'b1;
+      end
 
       // A response that breaks the snoop table, followed by the right one
-      if (wrong_snoop_pct != 0 && $urandom_range(99) < wrong_snoop_pct) begin
-        response.flit.op      = SRSP_SNP_RESP;
-        response.flit.trk_idx = flit.trk_idx;
-        response.flit.way     = flit.way;
-        response.flit.state   = next == CL_I ? CL_M : CL_I;
-        response.flit         = srsp_with_parity(response.flit);
-        response.is_ack       = 1'b0;
-        srsp_q.push_back(response);
+      if (!late && wrong_snoop_pct != 0 && $urandom_range(99) < wrong_snoop_pct && room()) begin
+        wrong_response(flit, state, line);
       end
 
       response.flit.op      = data_state == WDAT_INVALID ? SRSP_SNP_RESP : SRSP_SNP_RESP_DATA;
@@ -893,9 +1045,13 @@ package cghn_cluster_pkg;
       response.flit.state   = flit.op == SNP_QUERY ? state : next;
       response.flit         = srsp_with_parity(response.flit);
       response.is_ack       = 1'b0;
-      srsp_q.push_back(response);
+      response.line         = line;
+      response.bad_sources  = 0;
+      if (late) late_q.push_back('{is_srsp: 1'b1, srsp: response.flit, wdat: '0, line: line,
+                                   due: cycle + late_delay});
+      else push_srsp(response);
 
-      if (data_state != WDAT_INVALID) begin
+      if (data_state != WDAT_INVALID && !no_data) begin
         for (int beat = 0; beat < BEATS; beat++) begin
           beat_item.flit.trk_idx = flit.trk_idx;
           beat_item.flit.beat    = beat_t'(beat);
@@ -904,8 +1060,245 @@ package cghn_cluster_pkg;
           beat_item.flit         = wdat_with_parity(beat_item.flit);
           beat_item.wb_last      = 1'b0;
           beat_item.line         = line;
+          beat_item.bad_sources  = 0;
+          beat_item.bad_optional = 1'b0;
+          if (late) late_q.push_back('{is_srsp: 1'b0, srsp: '0, wdat: beat_item.flit, line: line,
+                                       due: cycle + late_delay});
+          else push_wdat(beat_item);
+        end
+      end
+    endfunction
+
+    // ========================================================================
+    // Faults
+    // ========================================================================
+
+    // Room in the syndrome log for one more logged fault
+    function bit room();
+      return rm.synd_open() < int'(synd_room);
+    endfunction
+
+    // Faults that end in a fence wait a while after each join
+    function bit fatal_allowed();
+      return cycle - join_cycle > longint'(fatal_quiet);
+    endfunction
+
+    function void note_fatal(longint since, int bits);
+      fence_bits |= bits;
+      if (fatal_since < 0) fatal_since = since;
+      if (owed_since < 0 || since < owed_since) owed_since = since;
+    endfunction
+
+    function void go_silent();
+      silent = 1'b1;
+      fence_bits |= 7;
+      if (fatal_since < 0) fatal_since = cycle;
+      if (owed_since < 0 && (srsp_q.size() != 0 || wdat_q.size() != 0 || snoops.size() != 0)) begin
+        owed_since = cycle;
+      end
+    endfunction
+
+    function err_e fault_code(fault_e fault);
+      case (fault)
+        FAULT_PARITY:      return ERR_PARITY;
+        FAULT_OPCODE:      return ERR_OPCODE;
+        FAULT_OFFSET:      return ERR_FIELD;
+        FAULT_QUARTER:     return ERR_QUARTER;
+        FAULT_NO_CREDIT:   return ERR_NO_CREDIT;
+        FAULT_DUP_ID:      return ERR_DUP_ID;
+        FAULT_ILLEGAL_REQ: return ERR_ILLEGAL;
+        default:           return ERR_NONE;
+      endcase
+    endfunction
+
+    // A state that no starting state gives for the snoop
+    function cl_state_e wrong_state(snp_op_e op);
+      case (op)
+        SNP_SHARED:       return CL_M;
+        SNP_CLEAN_SHARED: return CL_O;
+        SNP_QUERY:        return cl_state_e'(3'd5 + 3'($urandom_range(2)));
+        default:          return CL_S;
+      endcase
+    endfunction
+
+    // A wrong state, or data for a snoop that never takes data
+    function void wrong_response(snp_flit_t flit, cl_state_e state, line_key_t line);
+      srsp_item_t response;
+      wdat_item_t beat_item;
+      bit         with_data;
+      line_data_t bad_data;
+      bad_data  = illegal_data();
+      with_data = flit.op inside {SNP_INVALID, SNP_QUERY} && $urandom_range(1) == 1;
+      response.flit.op      = with_data ? SRSP_SNP_RESP_DATA : SRSP_SNP_RESP;
+      response.flit.trk_idx = flit.trk_idx;
+      response.flit.way     = flit.way;
+      response.flit.state   = with_data ? (flit.op == SNP_QUERY ? state : CL_I) : wrong_state(flit.op);
+      response.flit         = srsp_with_parity(response.flit);
+      response.is_ack       = 1'b0;
+      response.line         = line;
+      response.bad_sources  = 1 << SYN_BAD_SRSP;
+      srsp_q.push_back(response);
+      if (with_data) begin
+        for (int beat = 0; beat < BEATS; beat++) begin
+          beat_item.flit.trk_idx = flit.trk_idx;
+          beat_item.flit.beat    = beat_t'(beat);
+          beat_item.flit.state   = WDAT_DIRTY;
+          beat_item.flit.data    = bad_data[beat*DATA_W+:DATA_W];
+          beat_item.flit         = wdat_with_parity(beat_item.flit);
+          beat_item.wb_last      = 1'b0;
+          beat_item.line         = line;
+          beat_item.bad_sources  = 1 << SYN_BAD_WDAT;
+          beat_item.bad_optional = 1'b0;
           wdat_q.push_back(beat_item);
         end
+      end
+      trace(line, $sformatf("cluster %0d sends a wrong answer to trk %0d", id, flit.trk_idx));
+    endfunction
+
+    // Queue an SRSP flit, at times behind a copy with bad parity
+    function void push_srsp(srsp_item_t item);
+      if (misbehaving && srsp_parity_pct != 0 && $urandom_range(99) < srsp_parity_pct && room()) begin
+        srsp_item_t copy;
+        copy = item;
+        copy.flit.parity = ~copy.flit.parity;
+        copy.is_ack      = 1'b0;
+        copy.bad_sources = item.is_ack ? (1 << SYN_BAD_SRSP) | (1 << SYN_BAD_COMP_ACK) :
+            1 << SYN_BAD_SRSP;
+        srsp_q.push_back(copy);
+      end
+      srsp_q.push_back(item);
+    endfunction
+
+    function void push_wdat(wdat_item_t item);
+      if (misbehaving && wdat_parity_pct != 0 && $urandom_range(99) < wdat_parity_pct && room()) begin
+        wdat_item_t copy;
+        copy = item;
+        copy.flit.parity  = ~copy.flit.parity;
+        copy.wb_last      = 1'b0;
+        copy.bad_sources  = 1 << SYN_BAD_WDAT;
+        copy.bad_optional = 1'b0;
+        wdat_q.push_back(copy);
+      end
+      wdat_q.push_back(item);
+    endfunction
+
+    // One fault in place of a normal operation, or none
+    function bit random_fault();
+      line_key_t line;
+      line_key_t held[$];
+      fault_e    fault;
+      logic [3:0] op;
+
+      if (req_fault_pct != 0 && $urandom_range(99) < req_fault_pct && room()) begin
+        case ($urandom_range(3))
+          0:       fault = FAULT_PARITY;
+          1:       fault = FAULT_OPCODE;
+          2:       fault = FAULT_OFFSET;
+          default: fault = FAULT_QUARTER;
+        endcase
+        line = pool[$urandom_range(pool.size() - 1)];
+        op = fault == FAULT_OPCODE ? 4'(8 + $urandom_range(7)) : 4'($urandom_range(7));
+        void'(request(op, line, 1'b0, fault));
+        return 1'b1;
+      end
+
+      // Write-back of a shared line with dirty data, or a read or Evict from
+      // the owner of an O line
+      if (illegal_pct != 0 && $urandom_range(99) < illegal_pct && room()) begin
+        foreach (cache_state[held_line]) begin
+          if (!busy.exists(held_line) && cache_state[held_line] inside {CL_S, CL_O}) begin
+            held.push_back(held_line);
+          end
+        end
+        if (held.size() != 0) begin
+          line = held[$urandom_range(held.size() - 1)];
+          if (cache_state[line] == CL_S) begin
+            void'(request(REQ_WRITE_BACK, line, 1'b0, FAULT_ILLEGAL_WB));
+          end else begin
+            case ($urandom_range(2))
+              0:       op = REQ_READ_SHARED;
+              1:       op = REQ_READ_UNIQUE;
+              default: op = REQ_EVICT;
+            endcase
+            void'(request(op, line, 1'b0, FAULT_ILLEGAL_REQ));
+          end
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // A duplicate right behind a read, which waits on memory or a snoop
+    function void maybe_duplicate(int ticket);
+      int txid;
+      if (!misbehaving || dup_id_pct == 0 || $urandom_range(99) >= dup_id_pct || !room()) return;
+      txid = results[ticket].txid;
+      if (!txns.exists(txid)) return;
+      void'(request(txns[txid].op, txns[txid].line, 1'b0, FAULT_DUP_ID, ticket));
+    endfunction
+
+    // Log entries that a sent flit must produce
+    function void expect_req_synd(req_item_t item);
+      int txid;
+      txid = int'(item.flit.txn_id);
+      case (item.fault)
+        FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER, FAULT_NO_CREDIT, FAULT_DUP_ID: begin
+          int tag;
+          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h3f,
+                               longint'(item.line), 1'b1, item.fault.name());
+          if (item.fault != FAULT_DUP_ID && txns.exists(txid)) txns[txid].synd_tag = tag;
+        end
+        FAULT_ILLEGAL_REQ: begin
+          if (txns.exists(txid)) begin
+            txns[txid].synd_tag = rm.expect_synd(1 << SYN_ILLEGAL, int'(ERR_ILLEGAL), id, -1, 0,
+                                                 longint'(item.line), 1'b1, "illegal request");
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void expect_srsp_synd(srsp_item_t item);
+      if (item.bad_sources == 0) return;
+      void'(rm.expect_synd(item.bad_sources, -1, id, int'(item.flit.trk_idx), TRK_DEPTH - 1,
+                           longint'(32'(item.flit)), 1'b1, "refused SRSP", 1'b1));
+    endfunction
+
+    // Dirty data of a non-owner may be logged as illegal or as bad write
+    // data, and the specification names no identifier for the first
+    function void expect_wdat_synd(wdat_item_t item);
+      if (item.bad_sources == 0) return;
+      if (item.bad_sources == (1 << SYN_BAD_WDAT)) begin
+        void'(rm.expect_synd(item.bad_sources, -1, id, int'(item.flit.trk_idx), TRK_DEPTH - 1,
+                             longint'(32'(item.flit[$bits(wdat_flit_t)-1:DATA_W])),
+                             !item.bad_optional, "refused WDAT", 1'b1));
+      end else begin
+        void'(rm.expect_synd(item.bad_sources, -1, id, -1, 0, -1, !item.bad_optional,
+                             "dirty data of a non-owner"));
+      end
+    endfunction
+
+    // Late answers go out when due, after the fence, with or without credit
+    function void send_late();
+      bit srsp_sent;
+      bit wdat_sent;
+      srsp_sent = srsp_valid;
+      wdat_sent = wdat_valid;
+      while (late_q.size() != 0 && late_q[0].due <= cycle) begin
+        if (late_q[0].is_srsp) begin
+          if (srsp_sent) break;
+          srsp_valid = 1'b1;
+          srsp_flit  = late_q[0].srsp;
+          srsp_sent  = 1'b1;
+        end else begin
+          if (wdat_sent) break;
+          wdat_valid = 1'b1;
+          wdat_flit  = late_q[0].wdat;
+          wdat_sent  = 1'b1;
+        end
+        void'(rm.expect_synd((1 << SYN_BAD_SRSP) | (1 << SYN_BAD_WDAT) | (1 << SYN_BAD_COMP_ACK), -1,
+                             id, -1, 0, -1, 1'b0, "late answer"));
+        void'(late_q.pop_front());
       end
     endfunction
 
@@ -931,7 +1324,7 @@ package cghn_cluster_pkg;
         results[txns[i].ticket].kind  = END_ERROR;
         results[txns[i].ticket].err   = ERR_NONE;
         results[txns[i].ticket].ended = cycle;
-        if (txns[i].expect_err == ERR_NONE) rm.pending[txns[i].line]--;
+        if (txns[i].holds_line) rm.pending[txns[i].line]--;
       end
       txns.delete();
       dup_owed.delete();
@@ -955,6 +1348,36 @@ package cghn_cluster_pkg;
 
     function void fenced();
       rm.cluster_fenced(id);
+      foreach (withheld[line]) rm.withheld_lost(line, withheld[line]);
+
+      // The home may count a unique grant that it could not deliver as
+      // given, and then poisons the line
+      foreach (txns[i]) begin
+        if (txns[i].holds_line && txns[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
+          rm.poison_maybe(txns[i].line);
+        end
+      end
+
+      // A MakeInvalid in flight may still discard dirty data and clear the
+      // poison, before or after the fence poisons the line
+      foreach (txns[i]) begin
+        if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID) rm.fenced_make_invalid(txns[i].line);
+      end
+
+      // Requests in flight still meet the snoop filter, and the home may log
+      // what they meet although their answers are dropped. Flits sent just
+      // before the fence and requests still in flight may be discarded.
+      rm.relax_synd(id, cycle - FENCE_DISCARD);
+      foreach (txns[i]) if (txns[i].synd_tag >= 0) rm.relax_tag(txns[i].synd_tag);
+      foreach (txns[i]) begin
+        if (txns[i].holds_line) begin
+          void'(rm.expect_synd((1 << SYN_ILLEGAL) | (1 << SYN_POISON), -1, id, -1, 0,
+                               longint'(txns[i].line), 1'b0, "request of a fenced cluster"));
+          void'(rm.expect_synd(1 << SYN_SET_FULL, -1, id, int'(txns[i].line) % SF_SETS, 'hfff, -1,
+                               1'b0, "request of a fenced cluster", 1'b1));
+        end
+      end
+      withheld.delete();
       abandon();
       fences++;
       fence_cycle = cycle;
@@ -966,6 +1389,8 @@ package cghn_cluster_pkg;
     function void block_reset();
       rm.release_cluster(id);
       abandon();
+      late_q.delete();
+      withheld.delete();
       if (coh_req && keep_req_in_reset) begin
         link = LINK_STALE;
       end else begin
@@ -983,7 +1408,17 @@ package cghn_cluster_pkg;
         if (link == LINK_JOINING) begin
           link = LINK_ON;
           join_cycle = cycle;
+          fatal_since = -1;
+          owed_since = -1;
+          fence_bits = 0;
           clear_link();
+
+          // A request sent ahead of the first credit
+          if (misbehaving && join_fault_pct != 0 && $urandom_range(99) < join_fault_pct &&
+              pool.size() != 0 && room()) begin
+            void'(request(4'($urandom_range(7)), pool[$urandom_range(pool.size() - 1)], 1'b0,
+                          FAULT_NO_CREDIT));
+          end
           snp_owed = snp_credits;
           rsp_owed = rsp_credits;
           dat_owed = dat_credits;
@@ -996,6 +1431,7 @@ package cghn_cluster_pkg;
         case (link)
           LINK_LEAVING: begin
             rm.cluster_left(id);
+            rm.presence_cluster_gone(id);
             clear_link();
             link = LINK_OFF;
             cover_event(EV_LEAVE);
@@ -1016,6 +1452,7 @@ package cghn_cluster_pkg;
       if (idle() && cache_state.size() == 0) begin
         coh_req = 1'b0;
         link = LINK_LEAVING;
+        rm.unsettled_until = cycle + 64'd1_000_000;
       end
     endfunction
 
@@ -1035,9 +1472,20 @@ package cghn_cluster_pkg;
       end
     endfunction
 
+    // A flit in the cycle that coh_ack fell for a fence is reported at the
+    // end of the run, so that the rest of the run is still checked, and is
+    // not taken
+    function bit fence_cycle_flit(string channel);
+      if (fence_cycle != cycle || link != LINK_OFF) return 1'b0;
+      rm.fail_at_end($sformatf("cluster %0d: %s in the cycle coh_ack fell for a fence", id,
+                               channel));
+      return 1'b1;
+    endfunction
+
     function void receive();
-      if (in_snp_valid) begin
+      if (in_snp_valid && !fence_cycle_flit("SNP")) begin
         snoops_seen++;
+        rm.touch(line_of(in_snp_flit.addr));
         if (!snp_parity_ok(in_snp_flit)) rm.fail($sformatf("cluster %0d: SNP parity", id));
         if (snp_avail == 0) rm.fail($sformatf("cluster %0d: SNP without a credit", id));
         snp_avail--;
@@ -1045,26 +1493,33 @@ package cghn_cluster_pkg;
         if (!silent) begin
           snoops.push_back('{flit: in_snp_flit,
                              due: cycle + snoop_delay_min +
-                                  $urandom_range(snoop_delay_max - snoop_delay_min)});
+                                  $urandom_range(snoop_delay_max - snoop_delay_min),
+                             received: cycle});
           snp_owed++;
+        end else if (owed_since < 0) begin
+          owed_since = cycle;
         end
       end
-      if (in_rsp_valid) begin
+      if (in_rsp_valid && !fence_cycle_flit("RSP")) begin
         if (!rsp_parity_ok(in_rsp_flit)) rm.fail($sformatf("cluster %0d: RSP parity", id));
         if (rsp_avail == 0) rm.fail($sformatf("cluster %0d: RSP without a credit", id));
         rsp_avail--;
         if (!silent) begin
           take_rsp(in_rsp_flit);
           rsp_owed++;
+        end else if (owed_since < 0 && in_rsp_flit.op != RSP_ERROR) begin
+          owed_since = cycle;
         end
       end
-      if (in_dat_valid) begin
+      if (in_dat_valid && !fence_cycle_flit("DAT")) begin
         if (!dat_parity_ok(in_dat_flit)) rm.fail($sformatf("cluster %0d: DAT parity", id));
         if (dat_avail == 0) rm.fail($sformatf("cluster %0d: DAT without a credit", id));
         dat_avail--;
         if (!silent) begin
           take_dat(in_dat_flit);
           dat_owed++;
+        end else if (owed_since < 0) begin
+          owed_since = cycle;
         end
       end
     endfunction
@@ -1077,17 +1532,22 @@ package cghn_cluster_pkg;
           if (req_count == 0) begin
             req_valid = 1'b1;
             req_flit  = req_q[0].flit;
-            void'(req_q.pop_front());
           end
         end else if (req_count != 0) begin
           req_valid = 1'b1;
           req_flit  = req_q[0].flit;
           req_count--;
-          void'(req_q.pop_front());
         end else begin
           cover_event(EV_CREDIT_STALL);
         end
-        if (req_valid) last_req_sent = cycle + 1;
+        if (req_valid) begin
+          last_req_sent = cycle + 1;
+          if (txns.exists(int'(req_q[0].flit.txn_id)) && req_q[0].dup_txid < 0) begin
+            txns[int'(req_q[0].flit.txn_id)].sent = cycle + 1;
+          end
+          expect_req_synd(req_q[0]);
+          void'(req_q.pop_front());
+        end
       end
 
       if (srsp_q.size() != 0 && srsp_count != 0) begin
@@ -1095,6 +1555,8 @@ package cghn_cluster_pkg;
         srsp_flit  = srsp_q[0].flit;
         srsp_count--;
         if (srsp_q[0].is_ack) rm.trk_release(srsp_q[0].flit.trk_idx);
+        if (!srsp_q[0].is_ack) rm.touch(srsp_q[0].line);
+        expect_srsp_synd(srsp_q[0]);
         void'(srsp_q.pop_front());
       end
 
@@ -1103,6 +1565,8 @@ package cghn_cluster_pkg;
         wdat_flit  = wdat_q[0].flit;
         wdat_count--;
         if (wdat_q[0].wb_last) rm.trk_release(wdat_q[0].flit.trk_idx);
+        rm.touch(wdat_q[0].line);
+        expect_wdat_synd(wdat_q[0]);
         void'(wdat_q.pop_front());
       end
     endfunction
@@ -1172,7 +1636,7 @@ package cghn_cluster_pkg;
 
       // Snoops are answered in order once due
       while (!silent && snoops.size() != 0 && snoops[0].due <= cycle) begin
-        answer_snoop(snoops[0].flit);
+        answer_snoop(snoops[0].flit, snoops[0].received);
         void'(snoops.pop_front());
       end
 
@@ -1182,6 +1646,7 @@ package cghn_cluster_pkg;
         send();
         return_credits();
       end
+      send_late();
       prev_ack = in_coh_ack;
     endfunction
 

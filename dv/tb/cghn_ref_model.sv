@@ -7,6 +7,39 @@ package cghn_ref_pkg;
   import cghn_pkg::*;
   import cghn_tb_pkg::*;
 
+  // Events on a line that decide whether a request met nothing else
+  typedef enum int {
+    NOTE_REQUEST,
+    NOTE_END,
+    NOTE_SNOOP,
+    NOTE_SNOOP_ODD
+  } note_e;
+
+  typedef struct {
+    longint      cycle;
+    int          cluster;
+    note_e       kind;
+    int          op;
+    int          trk;
+    cl_state_e   state;
+    wdat_state_e data;
+  } note_t;
+
+  // A syndrome entry that the log must hold (required) or may hold
+  typedef struct {
+    int     tag;
+    int     sources;
+    int     err;
+    int     cluster;
+    int     ident;
+    int     ident_mask;
+    longint word1;
+    bit     header;
+    bit     required;
+    string  what;
+    longint since;
+  } synd_rule_t;
+
   class cghn_ref_model;
 
     // ========================================================================
@@ -31,6 +64,10 @@ package cghn_ref_pkg;
     // Poison from fencing: always for dirty lines, after the fence for clean
     // owned lines, and allowed for lines the fenced cluster may still own
     bit         poison_dirty[line_key_t];
+    longint     poison_since[line_key_t];
+
+    // Last time a fence may have poisoned each line
+    longint     poison_may_since[line_key_t];
     longint     poison_after[line_key_t];
     bit         poison_may  [line_key_t];
 
@@ -45,6 +82,25 @@ package cghn_ref_pkg;
     int         trk_owner[int];
     string      trk_what [int];
 
+    // Presence bits as the specification sets and clears them, stale bits
+    // included, and lines where the home may differ from it
+    cl_vec_t    presence[line_key_t];
+    bit         presence_doubt[line_key_t];
+    longint     unsettled_until;
+
+    // Recent events of each line, last event of each set, and AR handshakes
+    note_t      notes[line_key_t][$];
+    longint     set_touch[int];
+    longint     ar_cycles[line_key_t][$];
+
+    // Syndrome entries expected while a test drains the log
+    bit         synd_rules_on;
+    synd_rule_t synd_rules[$];
+    int         synd_next_tag;
+    int         header_misses;
+    string      header_example;
+
+    int         exact_checks;
     int         errors;
     int         data_checks;
     int         lost_skips;
@@ -63,6 +119,14 @@ package cghn_ref_pkg;
       $display("TEST FAILED");
       $error("%s", msg);
       $finish;
+    endfunction
+
+    // A failure found in mid-run that the run reports at its end
+    string      end_failures[$];
+
+    function void fail_at_end(string msg);
+      $display("[%0d] ERROR (reported at the end) %s", cycle, msg);
+      end_failures.push_back(msg);
     endfunction
 
     // ========================================================================
@@ -203,12 +267,14 @@ package cghn_ref_pkg;
     // ========================================================================
 
     function void cluster_fenced(int cluster);
+      presence_cluster_gone(cluster);
       fence_seen[cluster]  = 1'b1;
       fence_cycle[cluster] = cycle;
       foreach (hold[line]) begin
         case (hold[line][cluster])
           CL_M, CL_O: begin
             poison_dirty[line] = 1'b1;
+            poison_since[line] = cycle;
             mark_lost(line);
           end
           CL_E: poison_after[line] = cycle;
@@ -217,7 +283,7 @@ package cghn_ref_pkg;
         set_hold(cluster, line, CL_I);
       end
       foreach (owned_by[line]) begin
-        if (owned_by[line][cluster]) poison_may[line] = 1'b1;
+        if (owned_by[line][cluster]) poison_maybe(line);
       end
       release_cluster(cluster);
     endfunction
@@ -262,14 +328,19 @@ package cghn_ref_pkg;
       pending.delete();
       trk_owner.delete();
       trk_what.delete();
+      presence.delete();
+      presence_doubt.delete();
+      notes.delete();
+      unsettled_until = cycle + SF_SETS;
     endfunction
 
     // ========================================================================
     // Errors
     // ========================================================================
 
+    // A request sent before the fence may have been looked up before it
     function bit poisoned(line_key_t line, longint issued);
-      if (poison_dirty.exists(line)) return 1'b1;
+      if (poison_dirty.exists(line)) return issued > poison_since[line];
       return poison_after.exists(line) && issued > poison_after[line];
     endfunction
 
@@ -299,9 +370,30 @@ package cghn_ref_pkg;
       poison_may.delete(line);
     endfunction
 
-    // MakeInvalid discards dirty data, so memory holds the value from now
-    function void make_invalid_done(line_key_t line);
-      clear_poison(line);
+    function void fenced_make_invalid(line_key_t line);
+      mark_lost(line);
+      if (poison_dirty.exists(line) || poison_after.exists(line)) poison_maybe(line);
+      poison_dirty.delete(line);
+      poison_after.delete(line);
+    endfunction
+
+    function void poison_maybe(line_key_t line);
+      poison_may[line]       = 1'b1;
+      poison_may_since[line] = cycle;
+    endfunction
+
+    // MakeInvalid discards dirty data, so memory holds the value from now.
+    // One sent before a fence may have been served before the poison.
+    // One in flight across the fence may clear the poison or not.
+    function void make_invalid_done(line_key_t line, longint sent);
+      bit      across;
+      across = (poison_dirty.exists(line) && sent <= poison_since[line]) ||
+          (poison_after.exists(line) && sent <= poison_after[line]) ||
+          (poison_may.exists(line) && sent <= poison_may_since[line]);
+      poison_dirty.delete(line);
+      poison_after.delete(line);
+      poison_may.delete(line);
+      if (across) poison_maybe(line);
       golden[line] = mem_read(line);
       golden_since[line] = cycle;
       golden_lost.delete(line);
@@ -328,6 +420,308 @@ package cghn_ref_pkg;
     function void trk_release(trk_t trk_idx);
       trk_owner.delete(int'(trk_idx));
       trk_what.delete(int'(trk_idx));
+    endfunction
+
+    // A line whose snoop data a fenced cluster held back: dirty data is
+    // gone and the line must answer error 8, clean data may leave poison
+    function void withheld_lost(line_key_t line, bit dirty);
+      if (dirty) begin
+        poison_dirty[line] = 1'b1;
+        poison_since[line] = cycle;
+        mark_lost(line);
+      end else begin
+        poison_maybe(line);
+      end
+    endfunction
+
+    // ========================================================================
+    // Line events
+    // ========================================================================
+
+    function int set_of(line_key_t line);
+      return int'(line % SF_SETS);
+    endfunction
+
+    function void touch(line_key_t line);
+      set_touch[set_of(line)] = cycle;
+    endfunction
+
+    // Last event of a set, or a time long past
+    function longint last_touch(int set);
+      if (!set_touch.exists(set)) return -1_000_000;
+      return set_touch[set];
+    endfunction
+
+    function void note(line_key_t line, int cluster, note_e kind, int op, int trk,
+                       cl_state_e state, wdat_state_e data);
+      touch(line);
+      notes[line].push_back('{cycle: cycle, cluster: cluster, kind: kind, op: op, trk: trk,
+                              state: state, data: data});
+      while (notes[line].size() > 64) void'(notes[line].pop_front());
+      if (kind == NOTE_SNOOP && state == CL_I) presence_clear(cluster, line);
+    endfunction
+
+    function void ar_seen(line_key_t line);
+      ar_cycles[line].push_back(cycle);
+      while (ar_cycles[line].size() > 16) void'(ar_cycles[line].pop_front());
+    endfunction
+
+    // ========================================================================
+    // Presence bits
+    // ========================================================================
+
+    function cl_vec_t presence_of(line_key_t line);
+      if (!presence.exists(line)) return '0;
+      return presence[line];
+    endfunction
+
+    function void presence_granted(int cluster, line_key_t line, grant_e grant);
+      if (grant == GRANT_SC) begin
+        presence[line] = presence_of(line) | (cl_vec_t'(1) << cluster);
+      end else begin
+        presence[line] = cl_vec_t'(1) << cluster;
+        presence_doubt.delete(line);
+      end
+    endfunction
+
+    function void presence_clear(int cluster, line_key_t line);
+      if (presence.exists(line)) presence[line][cluster] = 1'b0;
+    endfunction
+
+    function void presence_none(line_key_t line);
+      presence[line] = '0;
+      presence_doubt.delete(line);
+    endfunction
+
+    function void presence_unsure(line_key_t line);
+      presence_doubt[line] = 1'b1;
+    endfunction
+
+    // Fenced or left: the bits are masked at once and cleared by a walk
+    function void presence_cluster_gone(int cluster);
+      foreach (presence[line]) presence[line][cluster] = 1'b0;
+      unsettled_until = cycle + SF_SETS;
+    endfunction
+
+    // ========================================================================
+    // Exact outcomes
+    // ========================================================================
+
+    // Window before a request in which no other event on its line may fall,
+    // because the snoop filter is written a few cycles after the ports see
+    // the event
+    localparam int ALONE_MARGIN = 64;
+
+    // Checks the outcome that the outcome table fixes for a read or Upgrade
+    // that met no other request, snoop or scrub query of its line. The
+    // snoops of the transaction are those that carried its tracker index.
+    function void exact_check(int cluster, logic [3:0] op, line_key_t line, longint issued,
+                              trk_t trk_idx, bit with_data, grant_e grant, cl_vec_t at_issue);
+      cl_vec_t others;
+      cl_vec_t snooped;
+      int      snoop_ops;
+      bit      data_seen;
+      bit      dirty_seen;
+      bit      miss_seen;
+      int      reads;
+      string   where;
+
+      if (!(op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
+      if (issued < unsettled_until + ALONE_MARGIN) return;
+      if (presence_doubt.exists(line) || poison_dirty.exists(line) || poison_after.exists(line) ||
+          poison_may.exists(line) || mem_read_error.exists(line) ||
+          mem_write_error.exists(line)) begin
+        return;
+      end
+
+      snooped    = '0;
+      snoop_ops  = 0;
+      data_seen  = 1'b0;
+      dirty_seen = 1'b0;
+      miss_seen  = 1'b0;
+      foreach (notes[line][i]) begin
+        note_t event_note;
+        event_note = notes[line][i];
+        if (event_note.cycle < issued - ALONE_MARGIN) continue;
+        if (event_note.kind == NOTE_REQUEST && event_note.cluster == cluster &&
+            event_note.cycle == issued) begin
+          continue;
+        end
+        if (event_note.kind == NOTE_SNOOP && event_note.trk == int'(trk_idx) &&
+            event_note.cycle >= issued && event_note.op != int'(SNP_QUERY)) begin
+          snooped[event_note.cluster] = 1'b1;
+          snoop_ops |= 1 << event_note.op;
+          if (event_note.data != WDAT_INVALID) data_seen = 1'b1;
+          if (event_note.data == WDAT_DIRTY) dirty_seen = 1'b1;
+          if (event_note.state == CL_I && event_note.data == WDAT_INVALID) miss_seen = 1'b1;
+          continue;
+        end
+        return;
+      end
+      reads = 0;
+      if (ar_cycles.exists(line)) begin
+        foreach (ar_cycles[line][i]) if (ar_cycles[line][i] >= issued) reads++;
+      end
+
+      exact_checks++;
+      others = at_issue & ~(cl_vec_t'(1) << cluster);
+      where = $sformatf("cluster %0d op %0d line %h, presence %b, snooped %b, reads %0d, grant %s",
+                        cluster, op, line, others, snooped, reads, grant.name());
+      if (snooped & ~others) fail({"exact: a cluster without a presence bit was snooped, ", where});
+
+      case (op)
+        REQ_READ_SHARED: begin
+          if (snoop_ops & ~(1 << SNP_SHARED)) fail({"exact: ReadShared sent a snoop other than SnpShared, ", where});
+          if (others == '0) begin
+            if (grant != GRANT_UC || snooped != '0 || reads != 1) begin
+              fail({"exact: ReadShared with no other presence bit must read memory once and get UC, ", where});
+            end
+          end else if (snooped == '0) begin
+            if (grant != GRANT_SC || reads != 1) begin
+              fail({"exact: ReadShared of a shared line must read memory once and get SC, ", where});
+            end
+          end else if ($countones(snooped) != 1) begin
+            fail({"exact: ReadShared snooped more than one cluster, ", where});
+          end else if (data_seen) begin
+            if (grant != GRANT_SC || reads != 0) begin
+              fail({"exact: ReadShared served by snoop data must get SC without a memory read, ",
+                    where});
+            end
+          end else if (miss_seen) begin
+            if (grant != GRANT_UC || reads != 1) begin
+              fail({"exact: ReadShared after a snoop miss must read memory once and get UC, ",
+                    where});
+            end
+          end
+        end
+        REQ_READ_UNIQUE: begin
+          if (snoop_ops & ~((1 << SNP_UNIQUE) | (1 << SNP_INVALID))) begin
+            fail({"exact: ReadUnique sent a snoop other than SnpUnique or SnpInvalid, ", where});
+          end
+          if (snooped != others) fail({"exact: ReadUnique must snoop every other presence bit, ", where});
+          if (others == '0 && (grant != GRANT_UC || reads != 1)) begin
+            fail({"exact: ReadUnique with no other presence bit must read memory once and get UC, ",
+                  where});
+          end
+          if ((grant == GRANT_UD) != dirty_seen) begin
+            fail({"exact: ReadUnique grant must be UD exactly when dirty data passed, ", where});
+          end
+        end
+        default: begin
+          if (!with_data) begin
+            if (snoop_ops & ~(1 << SNP_INVALID)) fail({"exact: Upgrade sent a snoop other than SnpInvalid, ", where});
+            if (snooped != others) fail({"exact: Upgrade must snoop every other presence bit, ", where});
+          end
+        end
+      endcase
+    endfunction
+
+    // ========================================================================
+    // Syndrome log
+    // ========================================================================
+
+    // Returns a tag for cancel_synd, or -1 while no test drains the log. A
+    // negative identifier mask asks for any of the identifier bits.
+    function int expect_synd(int sources, int err, int cluster, int ident, int ident_mask,
+                             longint word1, bit required, string what, bit header = 1'b0);
+      synd_rule_t rule;
+      if (!synd_rules_on) return -1;
+      rule.tag        = synd_next_tag++;
+      rule.sources    = sources;
+      rule.err        = err;
+      rule.cluster    = cluster;
+      rule.ident      = ident;
+      rule.ident_mask = ident_mask;
+      rule.word1      = word1;
+      rule.header     = header;
+      rule.required   = required;
+      rule.what       = what;
+      rule.since      = cycle;
+      synd_rules.push_back(rule);
+      return rule.tag;
+    endfunction
+
+    // Entries of flits that a fence may have discarded need not appear
+    function void relax_synd(int cluster, longint since);
+      foreach (synd_rules[i]) begin
+        if (synd_rules[i].cluster == cluster && synd_rules[i].since >= since) begin
+          synd_rules[i].required = 1'b0;
+        end
+      end
+    endfunction
+
+    function void relax_tag(int tag);
+      foreach (synd_rules[i]) if (synd_rules[i].tag == tag) synd_rules[i].required = 1'b0;
+    endfunction
+
+    function void cancel_synd(int tag);
+      foreach (synd_rules[i]) begin
+        if (synd_rules[i].tag == tag) begin
+          synd_rules.delete(i);
+          return;
+        end
+      end
+    endfunction
+
+    function int synd_open();
+      int count;
+      count = 0;
+      foreach (synd_rules[i]) if (synd_rules[i].required) count++;
+      return count;
+    endfunction
+
+    // A loose fit leaves out the identifier and SYND1 of rules that name
+    // a flit header or a set
+    function bit synd_fits(synd_rule_t rule, logic [31:0] word0, logic [31:0] word1, bit loose);
+      if (!rule.sources[word0[31:28]]) return 1'b0;
+      if (rule.err >= 0 && word0[27:24] != 4'(rule.err)) return 1'b0;
+      if (word0[23:20] != 4'(rule.cluster)) return 1'b0;
+      if (loose && rule.header) return 1'b1;
+      if (loose) return 1'b0;
+      if (rule.ident >= 0 && rule.ident_mask < 0 && (int'(word0[19:8]) & rule.ident) == 0) begin
+        return 1'b0;
+      end
+      if (rule.ident >= 0 && rule.ident_mask >= 0 &&
+          (int'(word0[19:8]) & rule.ident_mask) != rule.ident) begin
+        return 1'b0;
+      end
+      if (rule.word1 >= 0 && word1 != 32'(rule.word1)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Takes the rule that an entry fits, required rules first and a full fit
+    // ahead of a loose one. An entry that fits only loosely is counted and
+    // reported at the end of the run, so that the other checks still take
+    // place.
+    // The most specific rule is taken, so that a rule naming any
+    // identifier does not take the entry of a rule that names one.
+    function bit synd_match(logic [31:0] word0, logic [31:0] word1);
+      for (int pass = 0; pass < 4; pass++) begin
+        int best;
+        int best_score;
+        best = -1;
+        best_score = -1;
+        foreach (synd_rules[i]) begin
+          int score;
+          if (synd_rules[i].required != (pass < 2)) continue;
+          if (!synd_fits(synd_rules[i], word0, word1, pass % 2 == 1)) continue;
+          score = int'(synd_rules[i].ident >= 0) + int'(synd_rules[i].word1 >= 0) +
+              int'(synd_rules[i].err >= 0);
+          if (score > best_score) begin
+            best = i;
+            best_score = score;
+          end
+        end
+        if (best < 0) continue;
+        if (pass % 2 == 1 && header_misses++ == 0) begin
+          header_example = $sformatf("%s: entry %h %h, identifier should be %h, SYND1 %h",
+                                     synd_rules[best].what, word0, word1, synd_rules[best].ident,
+                                     32'(synd_rules[best].word1));
+        end
+        synd_rules.delete(best);
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // ========================================================================

@@ -328,11 +328,19 @@ module tb_cghn_top;
     end
   end
 
+  // AR handshakes by line, for the exact outcome checks
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && hn_axi_arvalid === 1'b1 && axi_hn_arready === 1'b1) begin
+      ref_model().ar_seen(line_of(hn_axi_araddr));
+    end
+  end
+
   // ==========================================================================
   // Test steps
   // ==========================================================================
 
   cghn_cluster    cl        [N_CLUSTERS];
+  int             presence_checks = 0;
   cghn_ref_model  rm;
   string          test_name;
   line_key_t      pool      [$];
@@ -472,6 +480,7 @@ module tb_cghn_top;
     for (int e = 0; e < EV_NUM; e++) if (cov_count[e] != 0) covered++;
     $display("STATS cycles %0d data_checks %0d lost_skips %0d axi_reads %0d axi_writes %0d",
              cycle, rm.data_checks, rm.lost_skips, u_mem.read_count, u_mem.write_count);
+    $display("STATS exact_checks %0d presence_checks %0d", rm.exact_checks, presence_checks);
     for (int c = 0; c < N_CLUSTERS; c++) begin
       $display("STATS cluster %0d lines_read %0d written_back %0d snoops %0d fences %0d", c,
                cl[c].lines_read, cl[c].lines_written_back, cl[c].snoops_seen, cl[c].fences);
@@ -489,27 +498,128 @@ module tb_cghn_top;
   endfunction
 
   task automatic pass();
+    if (presence_on) begin
+      cycles(PRESENCE_QUIET + 8);
+      check_presence();
+    end
     rm.check_all();
     rm.check_memory_final();
     report();
+    if (rm.end_failures.size() != 0) begin
+      fail($sformatf("%0d failures found in mid-run, first: %s", rm.end_failures.size(),
+                     rm.end_failures[0]));
+    end
     if (rm.errors != 0) fail("errors were reported");
     $display("TEST PASSED");
     $finish;
   endtask
 
   // ==========================================================================
+  // Presence bits
+  // ==========================================================================
+
+  // Every cluster that holds a line has its presence bit set, and a cluster
+  // that holds it E, M or O is its owner. A set is checked only when no
+  // request, snoop or answer of any of its lines has been seen for a while,
+  // because the snoop filter is written some cycles after the ports see an
+  // event, and an SC victim loses its entry before its snoops go out.
+  localparam int PRESENCE_PERIOD = 1024;
+  localparam int PRESENCE_QUIET  = 256;
+
+  bit presence_on = 1'b1;
+
+  function automatic bit set_quiet(int set);
+    if (cycle - rm.last_touch(set) <= PRESENCE_QUIET) return 1'b0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      foreach (cl[c].busy[line]) if (rm.set_of(line) == set) return 1'b0;
+      foreach (cl[c].snoops[i]) if (rm.set_of(line_of(cl[c].snoops[i].flit.addr)) == set) return 1'b0;
+      foreach (cl[c].late_q[i]) if (rm.set_of(cl[c].late_q[i].line) == set) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_line_presence(int cluster, line_key_t line, cl_state_e state);
+    sf_set_t entries;
+    int      set;
+    int      found;
+    set = rm.set_of(line);
+    if (!set_quiet(set)) return;
+    entries = sf_set_t'(sf_image[set][ENTRY_RAM_WIDTH-1:0]);
+    found = -1;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      if (entries[way].state != SF_INV && entries[way].tag == tag_t'(line >> SET_W)) begin
+        if (found >= 0) fail($sformatf("line %h has snoop filter entries in ways %0d and %0d", line,
+                                       found, way));
+        found = way;
+      end
+    end
+    presence_checks++;
+    if (found < 0) begin
+      fail($sformatf("cluster %0d holds line %h %s and the snoop filter has no entry", cluster, line,
+                     state_name(state)));
+      return;
+    end
+    if (!entries[found].presence[cluster]) begin
+      fail($sformatf("cluster %0d holds line %h %s and its presence bit is clear (entry %s %b owner %0d)",
+                     cluster, line, state_name(state), entries[found].state.name(),
+                     entries[found].presence, entries[found].owner));
+    end
+    if ((state inside {CL_E, CL_M} && entries[found].state != SF_UQ) ||
+        (state == CL_O && entries[found].state != SF_OW) ||
+        (state inside {CL_E, CL_M, CL_O} && int'(entries[found].owner) != cluster) ||
+        (state == CL_S && !(entries[found].state inside {SF_SC, SF_OW}))) begin
+      fail($sformatf("cluster %0d holds line %h %s and the entry is %s owner %0d presence %b",
+                     cluster, line, state_name(state), entries[found].state.name(),
+                     entries[found].owner, entries[found].presence));
+    end
+  endfunction
+
+  task automatic check_presence();
+    sf_image_take = 1'b1;
+    @(negedge clk);
+    #1;
+    sf_image_take = 1'b0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (cl[c].link != LINK_ON) continue;
+      foreach (cl[c].cache_state[line]) check_line_presence(c, line, cl[c].state_of(line));
+      foreach (cl[c].wbb_state[line]) begin
+        if (cl[c].wbb_state[line] != CL_I) check_line_presence(c, line, cl[c].wbb_state[line]);
+      end
+    end
+  endtask
+
+  task automatic presence_monitor();
+    forever begin
+      repeat (PRESENCE_PERIOD) @(posedge clk);
+      if (rst_n === 1'b1 && presence_on) check_presence();
+    end
+  endtask
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 
+  // Tests that access registers from several processes take turns
+  bit apb_busy = 1'b0;
+
+  task automatic apb_take();
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1'b1;
+  endtask
+
   task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
     logic slverr;
+    apb_take();
     u_apb.read(addr, data, slverr);
+    apb_busy = 1'b0;
     if (slverr) fail($sformatf("APB read of register %h got pslverr", addr));
   endtask
 
   task automatic reg_write(logic [11:0] addr, logic [31:0] data);
     logic slverr;
+    apb_take();
     u_apb.write(addr, data, slverr);
+    apb_busy = 1'b0;
     if (slverr) fail($sformatf("APB write of register %h got pslverr", addr));
   endtask
 
@@ -571,6 +681,9 @@ module tb_cghn_top;
     $display("TEST %s seed %0d clusters %0d sets %0d ways %0d tracker %0d", test_name, tb_seed(),
              N_CLUSTERS, SF_SETS, SF_WAYS, TRK_DEPTH);
     reset_block();
+    fork
+      presence_monitor();
+    join_none
     run_test(test_name);
   end
 
