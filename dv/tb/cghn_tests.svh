@@ -478,7 +478,7 @@
     // Unlisted offsets
     for (int i = 0; i < 4; i++) begin
       logic [11:0] addr;
-      addr = i == 0 ? 12'h02c : (i == 1 ? 12'h03c : (i == 2 ? 12'h054 : 12'hffc));
+      addr = i == 0 ? 12'h02c : (i == 1 ? 12'h03c : (i == 2 ? 12'h058 : 12'hffc));
       u_apb.read(addr, data, slverr);
       if (!slverr || data != 32'h0) fail($sformatf("unlisted offset %h read %h slverr %0d", addr,
                                                   data, slverr));
@@ -1545,6 +1545,8 @@
     pass();
   endtask
 
+  `include "cghn_tests_faults.svh"
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -1579,6 +1581,10 @@
       "case_sfpipe_claim_window":      test_case_sfpipe_claim_window();
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
       "stale_bits":                    test_stale_bits();
+      "fault_recoverable",
+      "fault_fatal",
+      "fault_dup_full_load",
+      "fault_mix":                     test_faults(name);
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
