@@ -76,6 +76,36 @@ Knob                   Effect
 ``silent``             no flit and no credit leaves the cluster
 =====================  ==============================================================
 
+In random traffic a cluster with ``misbehaving`` set draws its faults from the
+chances below, each in percent. A fault that the home logs is drawn only
+while fewer than six awaited log entries are open, so the log is drained
+before it can overflow.
+
+=====================  ==============================================================
+Knob                   Effect
+=====================  ==============================================================
+``req_fault_pct``      a REQ with bad parity, opcode, offset or quarter
+``join_fault_pct``     a REQ sent at a join ahead of the first credit
+``illegal_pct``        a write-back of an S line with dirty data, or a ReadShared,
+                       ReadUnique or Evict from the owner of an O line
+``dup_id_pct``         a second REQ with the ID of the read just sent
+``srsp_parity_pct``    a copy of an SRSP flit with bad parity ahead of the flit
+``wdat_parity_pct``    a copy of a WDAT beat with bad parity ahead of the beat
+``wrong_snoop_pct``    a snoop answer with a state that no start state gives, data
+                       for SnpInvalid or SnpQuery, or a tracker index that no snoop
+                       uses (that of its own pending CompAck), then the right one
+``missing_data_pct``   an answer with ``op`` 1 whose data is never sent
+``late_snoop_pct``     an answer held back for ``late_delay`` cycles, sent after the
+                       fence without credits
+``fatal_quiet``        cycles after a join before a fault that leads to a fence
+=====================  ==============================================================
+
+The wrong states are M for SnpShared, O for SnpCleanShared, S for the
+invalidating snoops and an undefined code for SnpQuery. Data is sent where
+none is due only for SnpInvalid and SnpQuery, because the home may expect
+data from an owner for the other snoops and would take the wrong beats as
+the answer.
+
 1.2 Memory model
 ----------------
 
@@ -122,7 +152,57 @@ No AR or AW to a line whose write waits for BRESP, at most 8 writes     12
 No AXI request before the first cluster request after reset             10
 Dirty data of a non-owner never reaches memory                          8.3
 Control outputs known after reset                                       10
+Every cluster that holds a line has its presence bit, and an E, M or
+O holder is the owner of a UQ or OW entry                               1, 8.1
+Exact outcome of a read or Upgrade that meets nothing else (2.1)        8.2
 ======================================================================  ==============
+
+The presence check reads the snoop filter entries through the same
+read-only copy of the RAM tiles as the stale-bit measurement. It runs every
+1,024 cycles and at the end of every test, and checks a set only when no
+request, snoop or answer of any line of the set has been seen for 256
+cycles and none is pending, because the filter is written some cycles after
+the ports show an event and an SC victim loses its entry before its
+SnpCleanInvalid is sent.
+
+2.1 Exact and legality checks
+-----------------------------
+
+A response is checked exactly where the specification fixes it from what
+the testbench knows. The reference model keeps the presence bits as the
+specification sets and clears them (stale bits included): a grant adds the
+requester, UC or UD leaves it alone, an answer of I, an Evict, a
+write-back, CleanInvalid and MakeInvalid clear bits, and a fence or leave
+clears the cluster everywhere. A read or Upgrade is checked exactly when no
+other request, snoop or scrub query of its line was seen from 64 cycles
+before it until its response, no poison or memory error touches the line,
+no fence or leave happened in the last ``SF_SETS`` cycles, and no earlier
+error or illegal write-back left the presence bits in doubt. Its snoops are
+those that carried its tracker index.
+
+The exact checks are listed below.
+
+==========================================  =============================================
+Request and state at issue                  Checked exactly
+==========================================  =============================================
+any                                         no cluster without a presence bit is snooped
+ReadShared, no other presence bit           UC, no snoop, one memory read
+ReadShared, others present, none snooped    SC, one memory read
+ReadShared, one owner snooped, data         SnpShared only, SC, no memory read
+ReadShared, one owner snooped, miss         SnpShared only, UC, one memory read
+ReadUnique                                  every other presence bit snooped with
+                                            SnpUnique or SnpInvalid, UD exactly when
+                                            dirty data passed, UC with one memory read
+                                            when no other bit is present
+Upgrade answered by Comp                    SnpInvalid to every other presence bit
+==========================================  =============================================
+
+Every other response is checked for legality only: the granted state
+allowed for the request, data equal to the last written value, single
+writer or many readers, the copies that CleanInvalid and MakeInvalid must
+remove, and the errors that poison or faults allow. Requests that meet on
+one line are served in an order that the specification leaves free, so for
+them only legality is checked.
 
 3 Tests
 =======
@@ -184,6 +264,14 @@ Test                       Covers                                              S
                            value
 ``case_sfpipe_*``          two ops on one set of the snoop filter, a few       8.4, 11
                            cycles apart
+``fault_recoverable``      one or two misbehaving clusters with the faults     5.2, 6.2, 7.3,
+                           the home refuses without a fence                    8.3, 9.1
+``fault_fatal``            missing answers, missing snoop data, late answers   7.3, 9.3, 9.4
+                           and silence, each fenced, unfenced and joined
+                           again
+``fault_dup_full_load``    duplicate IDs and REQ faults with every cluster at  6.2, 11
+                           16 requests outstanding
+``fault_mix``              every fault knob at once                            5 to 9, 13.1
 =========================  ==================================================  =============
 
 3.1 Builds
@@ -212,7 +300,45 @@ applies to most outcome table tests, which need four clusters, and to the
 throughput and stale-bit measurements, which need six. Such runs are not
 listed.
 
-3.2 Measurements
+3.2 Misbehaving clusters
+------------------------
+
+The ``fault_`` tests draw one or two misbehaving clusters from the seed (one
+in the smallest build) while the others run the random mix of
+``random_mix`` over 96 lines with the scrubber on and a memory latency of 16
+to 40 cycles, so that a read outlives the duplicate sent right behind it.
+The timeout is 256 cycles in ``fault_fatal`` and ``fault_mix`` and the reset
+value elsewhere. After an error 8 a cluster sends MakeInvalid for the line,
+as software would, which keeps the rate of poison entries below the rate at
+which the test drains the log.
+
+The checks below are added to those of section 2.
+
+* Every response and data value that a healthy cluster sees is checked by
+  the reference model, and every healthy request completes.
+* A refused request gets its error code and a log entry of source 0 or 1
+  with its cluster, transaction ID and line. The live transaction of a
+  duplicate ID completes normally.
+* A refused SRSP or WDAT flit gets a log entry of source 3, 4 or 5 with its
+  cluster, tracker index and flit header, and the transaction it belongs to
+  completes without a fence.
+* A cluster is fenced only after it missed a wait, and within the timeout
+  plus 16 cycles of the first wait it missed, as seen at its ports. Each
+  fence gives a fence entry whose identifier names the wait, at least one
+  timeout entry, ``IRQ_STATUS.FENCE``, the interrupt and the coherency state
+  FENCED. The cluster is then unfenced and joins again.
+* A line whose snoop data was held back dirty answers error 8 until
+  MakeInvalid.
+* Every log entry matches a fault or an allowed event (poison, set full,
+  flits of a fenced cluster), the log never overflows, and ``CNT_FENCES``
+  and ``CNT_ERRORS`` equal the fences and entries seen.
+
+Entries whose identifier or SYND1 differ from section 13 are counted and
+fail the run at its end, so that the other checks still run. A flit sent to
+a cluster in the cycle its ``coh_ack`` fell for a fence is reported the same
+way.
+
+3.3 Measurements
 ----------------
 
 Four tests measure a target of the specification and print one line that can
@@ -249,7 +375,7 @@ across the samples. This is the only test that reads the design's state: one
 task copies the entry arrays of the snoop filter from the storage of their
 RAM tiles, read only, and decodes them with the entry format of the package.
 
-3.3 Review cases
+3.4 Review cases
 ----------------
 
 The review cases of the snoop filter pipeline name cycles of the pipeline,
