@@ -344,6 +344,17 @@ module tb_cghn_top;
 
   cghn_cluster    cl        [N_CLUSTERS];
   int             presence_checks = 0;
+
+  // Presence checks: period, and quiet time of a set before it is checked
+  localparam int PRESENCE_PERIOD = 1024;
+  localparam int PRESENCE_QUIET  = 256;
+
+  // A netlist has no filter image to check against
+`ifdef CGHN_GATES
+  bit             presence_on = 1'b0;
+`else
+  bit             presence_on = 1'b1;
+`endif
   cghn_ref_model  rm;
   string          test_name;
   line_key_t      pool      [$];
@@ -526,10 +537,6 @@ module tb_cghn_top;
   // request, snoop or answer of any of its lines has been seen for a while,
   // because the snoop filter is written some cycles after the ports see an
   // event, and an SC victim loses its entry before its snoops go out.
-  localparam int PRESENCE_PERIOD = 1024;
-  localparam int PRESENCE_QUIET  = 256;
-
-  bit presence_on = 1'b1;
 
   function automatic bit set_quiet(int set);
     if (cycle - rm.last_touch(set) <= PRESENCE_QUIET) return 1'b0;
