@@ -299,51 +299,103 @@
     pass();
   endtask
 
-  task automatic test_reset_mid_traffic();
-    logic [APB_DATA_W-1:0] data;
-    logic                  slverr;
-    int                    first;
-    int                    stale;
-    longint                release_cycle;
+  // First cycles of the ports after reset, counted from cycle 0, the first
+  // cycle with rst_n high
+  localparam int APB_FIRST_READY = 2;
+  localparam int ACK_FIRST       = INIT_CYCLES + 3;
+  localparam int CREDIT_FIRST    = INIT_CYCLES + 4;
 
+  // Block reset in mid-traffic, twice. After the first release an APB read
+  // starts its setup phase in cycle 0 and must wait for cycle 2; after the
+  // second its access phase falls in cycle 2 and must not wait. A request
+  // that cluster 0 queued during reset goes out in the cycle after its
+  // first credit.
+  task automatic test_reset_mid_traffic();
+    int stale;
+    stale = last_cluster();
     make_pool(3, 10);
     join_clusters(CL_ALL);
-    random_setup(100000);
-    cycles(1200 + $urandom_range(400));
+    for (int round = 0; round < 2; round++) begin
+      logic [APB_DATA_W-1:0] data;
+      logic                  slverr;
+      logic                  pready_at [APB_FIRST_READY+1];
+      longint                release_cycle;
+      longint                ack_first;
+      longint                credit_first;
+      longint                req_first;
+      int                    first;
 
-    // Reset in the middle of a cycle; the last cluster keeps coh_req high
-    stale = last_cluster();
-    cl[stale].keep_req_in_reset = 1'b1;
-    @(negedge clk);
-    rst_n = 1'b0;
-    cycles(1);
-    rm.block_reset();
-    cycles(3);
-    @(posedge clk);
-    rst_n <= 1'b1;
-    release_cycle = cycle + 1;
+      random_setup(100000);
+      cycles(1200 + $urandom_range(400));
 
-    // APB access in the first cycle after reset
-    u_apb.read(REG_ID, data, slverr, 1'b1);
-    if (data != ID_VALUE || slverr) fail($sformatf("ID read %h in the first cycle after reset", data));
-    if (u_apb.wait_cycles != 0) fail("APB access waited in the first cycle after reset");
+      // Reset in the middle of a cycle; the last cluster keeps coh_req high
+      cl[stale].keep_req_in_reset = 1'b1;
+      @(negedge clk);
+      rst_n = 1'b0;
+      cycles(1);
+      rm.block_reset();
+      cycles(3);
+      @(posedge clk);
+      rst_n <= 1'b1;
+      release_cycle = cycle + 1;
+      ack_first    = -1;
+      credit_first = -1;
+      req_first    = -1;
 
-    // A request waits in cluster 0 for the first credit after the walk
-    first = cl[0].read_shared(pool[0]);
-    for (int c = 0; c < N_CLUSTERS; c++) if (c != stale) cl[c].coh_join();
-    wait_until_joined(all_but(stale));
-    $display("JOIN_AFTER_RESET %0d", cl[0].join_cycle - release_cycle);
-    wait_done(0, first);
-    if (cl[0].results[first].kind != END_DATA) fail("first request after reset failed");
+      fork
+        begin
+          u_apb.read(REG_ID, data, slverr, round == 0);
+          if (data != ID_VALUE || slverr) begin
+            fail($sformatf("ID read %h slverr %0d as the first access after reset", data, slverr));
+          end
+          if (u_apb.wait_cycles != (round == 0 ? 1 : 0)) begin
+            fail($sformatf("first APB access after reset with its setup phase in cycle %0d waited %0d cycles",
+                           round, u_apb.wait_cycles));
+          end
+        end
+        begin
+          while (req_first < 0 && cycle - release_cycle < ACK_FIRST + 64) begin
+            longint number;
+            @(posedge clk);
+            number = cycle - release_cycle;
+            if (number <= APB_FIRST_READY) pready_at[number] = hn_apb_pready;
+            if (ack_first < 0 && hn_cl_coh_ack[0] === 1'b1) ack_first = number;
+            if (credit_first < 0 && hn_cl_req_credit[0] === 1'b1) credit_first = number;
+            if (req_first < 0 && cl_hn_req_valid[0] === 1'b1) req_first = number;
+          end
+        end
+        begin
+          // A request waits in cluster 0 for the first credit after the walk
+          first = cl[0].read_shared(pool[0]);
+          for (int c = 0; c < N_CLUSTERS; c++) if (c != stale) cl[c].coh_join();
+        end
+      join
 
-    // The stale cluster gets no coh_ack until it drops coh_req and joins again
-    cycles(500);
-    if (hn_cl_coh_ack[stale]) begin
-      fail("coh_ack for a cluster whose coh_req stayed high through reset");
+      for (int number = 0; number < APB_FIRST_READY; number++) begin
+        if (pready_at[number] !== 1'b0) fail($sformatf("pready high in cycle %0d after reset", number));
+      end
+      if (pready_at[APB_FIRST_READY] !== 1'b1) fail("pready low in cycle 2 after reset");
+      $display("JOIN_AFTER_RESET coh_ack %0d credit %0d request %0d", ack_first, credit_first,
+               req_first);
+      if (ack_first != ACK_FIRST || credit_first != CREDIT_FIRST || req_first != credit_first + 1) begin
+        fail($sformatf("after reset coh_ack rose in cycle %0d, the first credit came in %0d and the request went in %0d, expected %0d, %0d and %0d",
+                       ack_first, credit_first, req_first, ACK_FIRST, CREDIT_FIRST,
+                       CREDIT_FIRST + 1));
+      end
+      wait_until_joined(all_but(stale));
+      wait_done(0, first);
+      if (cl[0].results[first].kind != END_DATA) fail("first request after reset failed");
+
+      // The stale cluster gets no coh_ack until it drops coh_req and joins again
+      cycles(500);
+      if (hn_cl_coh_ack[stale]) begin
+        fail("coh_ack for a cluster whose coh_req stayed high through reset");
+      end
+      cl[stale].keep_req_in_reset = 1'b0;
+      cl[stale].drop_stale();
+      cycles(4);
+      join_clusters(1 << stale);
     end
-    cl[stale].drop_stale();
-    cycles(4);
-    join_clusters(1 << stale);
 
     random_setup(300);
     wait_idle(CL_ALL);
