@@ -225,9 +225,12 @@ Test                       Covers                                              S
 ``axi_backpressure``       random traffic with AXI backpressure and latency    12
 ``credit_backpressure``    random traffic with one or two downstream credits   5.3
 ``join_leave``             leave and join again in mid-traffic                 10
-``reset_mid_traffic``      block reset in mid-traffic, APB access in the       10
-                           first cycle after reset, a request in the first
-                           cycle after the first credit
+``reset_mid_traffic``      two block resets in mid-traffic: ``pready`` low in  10
+                           cycles 0 and 1, an APB access that waits for cycle
+                           2 and one whose access phase is cycle 2,
+                           ``coh_ack`` in cycle SF_SETS/4 + 3, the first
+                           credit one cycle later and a queued request in
+                           the cycle after it
 ``random_mix``             every cluster, random reads and writes with         8, 11
                            sharing, silent drops and the scrubber
 ``silent_cluster``         a cluster goes silent, is fenced within 4,096       9.3, 9.4
