@@ -35,6 +35,7 @@ package cghn_cluster_pkg;
     bit         crossed;
     int         synd_tag = -1;
     cl_vec_t    presence_at_issue;
+    bit         alone_at_issue;
     longint     sent;
   endclass
 
@@ -357,6 +358,7 @@ package cghn_cluster_pkg;
           busy[line] = txid;
           txn.holds_line = 1'b1;
           if (!rm.pending.exists(line)) rm.pending[line] = 0;
+          txn.alone_at_issue = rm.pending[line] == 0;
           rm.pending[line]++;
           txn.presence_at_issue = rm.presence_of(line);
           rm.note(line, id, NOTE_REQUEST, int'(op), -1, CL_I, WDAT_INVALID);
@@ -661,8 +663,10 @@ package cghn_cluster_pkg;
       cache_data[line]  = data;
       rm.set_hold(id, line, state);
       if (state != CL_S) rm.check_sole(id, line, txn.grant.name());
-      rm.exact_check(id, txn.op, line, txn.issued, txn.trk_idx, 1'b1, txn.grant,
-                     txn.presence_at_issue);
+      if (txn.alone_at_issue) begin
+        rm.exact_check(id, txn.op, line, txn.issued, txn.trk_idx, 1'b1, txn.grant,
+                       txn.presence_at_issue);
+      end
       rm.presence_granted(id, line, txn.grant);
 
       queue_ack(txn.trk_idx);
@@ -761,8 +765,10 @@ package cghn_cluster_pkg;
           cache_state[line] = state;
           rm.set_hold(id, line, state);
           rm.check_sole(id, line, flit.grant.name());
-          rm.exact_check(id, txn.op, line, txn.issued, flit.trk_idx, 1'b0, flit.grant,
-                         txn.presence_at_issue);
+          if (txn.alone_at_issue) begin
+            rm.exact_check(id, txn.op, line, txn.issued, flit.trk_idx, 1'b0, flit.grant,
+                           txn.presence_at_issue);
+          end
           rm.presence_granted(id, line, flit.grant);
           cover_event(flit.grant == GRANT_UD ? EV_UPGRADE_COMP_UD : EV_UPGRADE_COMP_UC);
           queue_ack(flit.trk_idx);
@@ -827,8 +833,10 @@ package cghn_cluster_pkg;
       endcase
       rm.trk_claim(id, flit.trk_idx, "write data");
 
-      // Dirty data of a non-owner is logged once for the line or per beat
-      if (wbb_illegal.exists(line)) rm.presence_unsure(line);
+      // The specification clears the bit of an owner that writes back dirty
+      // data, and leaves it open for clean or invalid data. Dirty data of a
+      // non-owner is logged once for the line or per beat.
+      if (wbb_illegal.exists(line) || data_state != WDAT_DIRTY) rm.presence_unsure(line);
       else rm.presence_clear(id, line);
       for (int beat = 0; beat < BEATS; beat++) begin
         item.flit.trk_idx  = flit.trk_idx;

@@ -514,6 +514,7 @@ package cghn_ref_pkg;
 
     // Checks the outcome that the outcome table fixes for a read or Upgrade
     // that met no other request, snoop or scrub query of its line. The
+    // caller leaves out a request that found another one pending. The
     // snoops of the transaction are those that carried its tracker index.
     function void exact_check(int cluster, logic [3:0] op, line_key_t line, longint issued,
                               trk_t trk_idx, bit with_data, grant_e grant, cl_vec_t at_issue);
