@@ -210,6 +210,9 @@ package cghn_cluster_pkg;
     // Fence identifier bits that the faults so far allow: snoop, write data
     int          fence_bits;
 
+    // Faults sent, by kind
+    int          faults_sent[string];
+
     // Upstream credits held, downstream credits usable by the home
     int          req_count;
     int          srsp_count;
@@ -611,6 +614,7 @@ package cghn_cluster_pkg;
       // A snoop response naming the index of this CompAck, which no snoop uses
       if (misbehaving && wrong_snoop_pct != 0 && $urandom_range(99) < wrong_snoop_pct && room()) begin
         srsp_item_t wrong;
+        faults_sent["wrong identifier"]++;
         wrong.flit.op      = SRSP_SNP_RESP;
         wrong.flit.trk_idx = trk_idx;
         wrong.flit.way     = '0;
@@ -944,6 +948,7 @@ package cghn_cluster_pkg;
       // Never answered
       if (fatal_allowed() && missing_snoop_pct != 0 && $urandom_range(99) < missing_snoop_pct) begin
         trace(line, $sformatf("cluster %0d leaves snoop trk %0d unanswered", id, flit.trk_idx));
+        faults_sent["missing answer"]++;
         note_fatal(received, 1);
         rm.note(line, id, NOTE_SNOOP_ODD, int'(flit.op), int'(flit.trk_idx), CL_I, WDAT_INVALID);
         return;
@@ -1024,6 +1029,7 @@ package cghn_cluster_pkg;
         end
         trace(line, $sformatf("cluster %0d %s trk %0d", id, late ? "answers late" :
                               "sends no snoop data", flit.trk_idx));
+        faults_sent[late ? "late answer" : "missing data"]++;
       end
       rm.note(line, id, late || no_data ? NOTE_SNOOP_ODD : NOTE_SNOOP, int'(flit.op),
               int'(flit.trk_idx), flit.op == SNP_QUERY ? state : next, data_state);
@@ -1099,6 +1105,7 @@ package cghn_cluster_pkg;
 
     function void go_silent();
       silent = 1'b1;
+      faults_sent["silent"]++;
       fence_bits |= 7;
       if (fatal_since < 0) fatal_since = cycle;
       if (owed_since < 0 && (srsp_q.size() != 0 || wdat_q.size() != 0 || snoops.size() != 0)) begin
@@ -1137,6 +1144,7 @@ package cghn_cluster_pkg;
       line_data_t bad_data;
       bad_data  = illegal_data();
       with_data = flit.op inside {SNP_INVALID, SNP_QUERY} && $urandom_range(1) == 1;
+      faults_sent[with_data ? "data not due" : "wrong state"]++;
       response.flit.op      = with_data ? SRSP_SNP_RESP_DATA : SRSP_SNP_RESP;
       response.flit.trk_idx = flit.trk_idx;
       response.flit.way     = flit.way;
@@ -1167,6 +1175,7 @@ package cghn_cluster_pkg;
     function void push_srsp(srsp_item_t item);
       if (misbehaving && srsp_parity_pct != 0 && $urandom_range(99) < srsp_parity_pct && room()) begin
         srsp_item_t copy;
+        faults_sent["SRSP parity"]++;
         copy = item;
         copy.flit.parity = ~copy.flit.parity;
         copy.is_ack      = 1'b0;
@@ -1180,6 +1189,7 @@ package cghn_cluster_pkg;
     function void push_wdat(wdat_item_t item);
       if (misbehaving && wdat_parity_pct != 0 && $urandom_range(99) < wdat_parity_pct && room()) begin
         wdat_item_t copy;
+        faults_sent["WDAT parity"]++;
         copy = item;
         copy.flit.parity  = ~copy.flit.parity;
         copy.wb_last      = 1'b0;
@@ -1221,6 +1231,7 @@ package cghn_cluster_pkg;
         if (held.size() != 0) begin
           line = held[$urandom_range(held.size() - 1)];
           if (cache_state[line] == CL_S) begin
+            faults_sent["FAULT_ILLEGAL_WB"]++;
             void'(request(REQ_WRITE_BACK, line, 1'b0, FAULT_ILLEGAL_WB));
           end else begin
             case ($urandom_range(2))
@@ -1249,6 +1260,7 @@ package cghn_cluster_pkg;
     function void expect_req_synd(req_item_t item);
       int txid;
       txid = int'(item.flit.txn_id);
+      if (item.fault != FAULT_NONE) faults_sent[item.fault.name()]++;
       case (item.fault)
         FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER, FAULT_NO_CREDIT, FAULT_DUP_ID: begin
           int tag;

@@ -370,6 +370,20 @@
     cycles(PRESENCE_QUIET + 8);
     check_presence();
 
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      foreach (cl[c].faults_sent[kind]) begin
+        $display("FAULTS cluster %0d sent %0d %s", c, cl[c].faults_sent[kind], kind);
+      end
+    end
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      $display("FAULTS cluster %0d faulty %0d errors parity %0d opcode %0d field %0d quarter %0d dup %0d no_credit %0d illegal %0d poison %0d set_full %0d",
+               c, faulty[c], cl[c].errors_seen[ERR_PARITY], cl[c].errors_seen[ERR_OPCODE],
+               cl[c].errors_seen[ERR_FIELD], cl[c].errors_seen[ERR_QUARTER],
+               cl[c].errors_seen[ERR_DUP_ID], cl[c].errors_seen[ERR_NO_CREDIT],
+               cl[c].errors_seen[ERR_ILLEGAL], cl[c].errors_seen[ERR_POISON],
+               cl[c].errors_seen[ERR_SET_FULL]);
+    end
+
     // Every fault has its entry, and the counters agree with the log
     fault_running = 1'b0;
     cycles(DRAIN_PERIOD + 64);
@@ -394,14 +408,6 @@
                                                 data, synd_other));
     $display("FAULTS fences %0d log entries %0d fence entries %0d", fault_fences, synd_other,
              synd_fence);
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      $display("FAULTS cluster %0d faulty %0d errors parity %0d opcode %0d field %0d quarter %0d dup %0d no_credit %0d illegal %0d poison %0d set_full %0d",
-               c, faulty[c], cl[c].errors_seen[ERR_PARITY], cl[c].errors_seen[ERR_OPCODE],
-               cl[c].errors_seen[ERR_FIELD], cl[c].errors_seen[ERR_QUARTER],
-               cl[c].errors_seen[ERR_DUP_ID], cl[c].errors_seen[ERR_NO_CREDIT],
-               cl[c].errors_seen[ERR_ILLEGAL], cl[c].errors_seen[ERR_POISON],
-               cl[c].errors_seen[ERR_SET_FULL]);
-    end
     reg_write(REG_CTRL, 32'h0);
     pass();
   endtask
