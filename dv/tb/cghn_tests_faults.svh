@@ -396,10 +396,6 @@
       fail($sformatf("%0d syndrome entries match no fault", synd_word0.size()));
     end
     fault_open_rules("at the end");
-    if (rm.header_misses != 0) begin
-      fail($sformatf("%0d log entries whose identifier or SYND1 differ, first: %s",
-                     rm.header_misses, rm.header_example));
-    end
     reg_read(REG_CNT_FENCES, data);
     if (data != 32'(fault_fences)) fail($sformatf("CNT_FENCES %0d, fences seen %0d", data,
                                                   fault_fences));
@@ -409,5 +405,9 @@
     $display("FAULTS fences %0d log entries %0d fence entries %0d", fault_fences, synd_other,
              synd_fence);
     reg_write(REG_CTRL, 32'h0);
+    if (rm.header_misses != 0) begin
+      rm.fail_at_end($sformatf("%0d log entries whose identifier or SYND1 differ, first: %s",
+                               rm.header_misses, rm.header_example));
+    end
     pass();
   endtask
