@@ -520,7 +520,7 @@ module tb_cghn_top;
     rm.check_memory_final();
     report();
     if (rm.end_failures.size() != 0) begin
-      fail($sformatf("%0d failures found in mid-run, first: %s", rm.end_failures.size(),
+      fail($sformatf("%0d failures held to the end of the run, first: %s", rm.end_failures.size(),
                      rm.end_failures[0]));
     end
     if (rm.errors != 0) fail("errors were reported");
