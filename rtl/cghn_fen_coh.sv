@@ -15,6 +15,7 @@ module cghn_fen_coh
     input  logic       reg_fen_unfence,
     output coh_state_e fen_state_q,
     output logic       hn_cl_coh_ack,
+    output logic       fen_ack_next,
     output logic       fen_all_join,
     output logic       fen_leave_start,
     output logic       fen_fence_start
@@ -113,12 +114,16 @@ module cghn_fen_coh
   // Handshake outputs
   // ==========================================================================
 
+  // The output ports stop on the next value, so that no flit leaves in the
+  // cycle in which coh_ack falls.
+  assign fen_ack_next = (state_d == COH_JOINED) || (state_d == COH_LEAVING);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hn_cl_coh_ack <= 1'b0;
       fen_all_join  <= 1'b0;
     end else begin
-      hn_cl_coh_ack <= (state_d == COH_JOINED) || (state_d == COH_LEAVING);
+      hn_cl_coh_ack <= fen_ack_next;
       fen_all_join  <= (fen_state_q == COH_IDLE) && (state_d == COH_JOINED);
     end
   end

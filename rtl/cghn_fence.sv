@@ -11,6 +11,7 @@ module cghn_fence
     output cl_vec_t                     hn_cl_coh_ack,
     input  logic                        sf_all_init_done,
     output cl_vec_t                     fen_all_active,
+    output cl_vec_t                     fen_all_ack_next,
     output cl_vec_t                     fen_all_join,
     output cl_vec_t                     fen_all_fenced,
     output logic                        fen_all_tick,
@@ -71,6 +72,7 @@ module cghn_fence
         .reg_fen_unfence (reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))),
         .fen_state_q     (fen_reg_coh_state[c]),
         .hn_cl_coh_ack   (hn_cl_coh_ack[c]),
+        .fen_ack_next    (fen_all_ack_next[c]),
         .fen_all_join    (fen_all_join[c]),
         .fen_leave_start (leave_start[c]),
         .fen_fence_start (fence_start[c])

@@ -24,6 +24,7 @@ module cghn_rsp_datq
     output dat_flit_t hn_cl_dat_flit,
     input  logic      cl_hn_dat_credit,
     input  logic      fen_rsp_active,
+    input  logic      fen_rsp_ack_next,
     input  logic      fen_rsp_join,
     input  logic      fen_all_tick,
     output logic      rsp_fen_timeout,
@@ -138,12 +139,12 @@ module cghn_rsp_datq
     flit_s1.parity = ^{flit_s1.txn_id, flit_s1.trk_idx, flit_s1.beat, flit_s1.grant};
   end
 
-  // A beat whose cluster left coherency while it was read is discarded
+  // A beat whose cluster leaves coherency while it is read is discarded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hn_cl_dat_valid <= 1'b0;
     end else begin
-      hn_cl_dat_valid <= dbuf_rsp_rd_data_valid && fen_rsp_active;
+      hn_cl_dat_valid <= dbuf_rsp_rd_data_valid && fen_rsp_ack_next;
     end
   end
 

@@ -27,6 +27,7 @@ module cghn_rsp_rspq
     output rsp_flit_t  hn_cl_rsp_flit,
     input  logic       cl_hn_rsp_credit,
     input  logic       fen_rsp_active,
+    input  logic       fen_rsp_ack_next,
     input  logic       fen_rsp_join,
     input  logic       fen_all_tick,
     output logic       rsp_fen_timeout,
@@ -177,7 +178,7 @@ module cghn_rsp_rspq
     if (!rst_n) begin
       hn_cl_rsp_valid <= 1'b0;
     end else begin
-      hn_cl_rsp_valid <= send_s0;
+      hn_cl_rsp_valid <= send_s0 && fen_rsp_ack_next;
     end
   end
 

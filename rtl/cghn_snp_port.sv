@@ -20,6 +20,7 @@ module cghn_snp_port
     output snp_req_t                port_pick,
     // Cluster state
     input  logic                    cluster_active,
+    input  logic                    cluster_ack_next,
     input  logic                    cluster_fenced,
     input  logic                    cluster_join,
     // Credit wait timeout
@@ -120,7 +121,7 @@ module cghn_snp_port
     if (!rst_n) begin
       hn_cl_snp_valid <= 1'b0;
     end else begin
-      hn_cl_snp_valid <= send_s0;
+      hn_cl_snp_valid <= send_s0 && cluster_ack_next;
     end
   end
 

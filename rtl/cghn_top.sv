@@ -80,6 +80,7 @@ module cghn_top
   // ==========================================================================
 
   cl_vec_t                         fen_all_active;
+  cl_vec_t                         fen_all_ack_next;
   cl_vec_t                         fen_all_join;
   cl_vec_t                         ing_trk_req_valid;
   ing_req_t                        ing_trk_req                [N_CLUSTERS];
@@ -395,6 +396,7 @@ module cghn_top
       .snp_scr_result_valid (snp_scr_result_valid),
       .snp_scr_result (snp_scr_result),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -543,6 +545,7 @@ module cghn_top
       .hn_cl_dat_flit (hn_cl_dat_flit),
       .cl_hn_dat_credit (cl_hn_dat_credit),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -556,6 +559,7 @@ module cghn_top
       .hn_cl_coh_ack (hn_cl_coh_ack),
       .sf_all_init_done (sf_all_init_done),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),

@@ -92,6 +92,7 @@ module tb_cghn_snoop;
       .snp_scr_result_valid(snp_scr_result_valid),
       .snp_scr_result      (snp_scr_result),
       .fen_all_active      (fen_all_active),
+      .fen_all_ack_next    (fen_all_active),
       .fen_all_join        (fen_all_join),
       .fen_all_fenced      (fen_all_fenced),
       .fen_all_tick        (fen_all_tick),
