@@ -680,8 +680,12 @@ module tb_cghn_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_read_miss";
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400000;
     void'($urandom(tb_seed()));
-    rst_n = 1'b0;
+    // A falling edge before the first clock edge resets the reset
+    // synchronizer, whose flops would otherwise keep a random start value
+    // until that clock edge.
+    rst_n = 1'b1;
     #1;
+    rst_n = 1'b0;
     foreach (cl[c]) cl[c] = clusters[c];
     if ($value$plusargs("owner_cmo=%d", owner_cmo)) foreach (cl[c]) cl[c].owner_cmo_on = owner_cmo != 0;
     if ($value$plusargs("mem_latency=%d", mem_latency)) begin
