@@ -9,7 +9,6 @@ rtl/prim/cghn_credit.sv
 rtl/prim/cghn_credit_sat.sv
 rtl/prim/cghn_ram_1p.sv
 rtl/prim/cghn_ram_1r1w.sv
-rtl/prim/cghn_first_one.sv
 rtl/cghn_sf_init.sv
 rtl/cghn_sf_slots.sv
 rtl/cghn_sf_bank.sv
