@@ -27,7 +27,13 @@ module cghn_sf
     input  logic                     mem_sf_wr_hit,
     output logic                     sf_mem_rd_valid,
     output mem_req_t                 sf_mem_rd,
-    output logic                     sf_reg_backinv_event
+    output logic                     sf_reg_backinv_event,
+    input  lost_select_t             reg_sf_lost_select,
+    input  logic                     reg_sf_lost_copy,
+    input  logic                     reg_sf_lost_clear_valid,
+    input  line_t                    reg_sf_lost_clear_line,
+    output lost_status_t             sf_reg_lost_status,
+    output lost_entry_t              sf_reg_lost_entry
 );
 
   // ==========================================================================
@@ -191,6 +197,41 @@ module cghn_sf
   end
 
   // ==========================================================================
+  // Lost-line table
+  // ==========================================================================
+
+  logic       lost_hit_d;
+  logic       lost_full_d;
+  logic       lost_probe_room_d;
+  logic       lost_insert_d;
+  lost_line_t lost_insert_entry_d;
+  logic       lost_clear_d;
+  logic       lost_poison_d;
+  logic       lost_pass_end_d;
+
+  cghn_sf_lost u_lost (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sf_lost_read_valid_r   (valid_r),
+      .sf_lost_read_line_r    (op_r.line),
+      .lost_sf_hit_d          (lost_hit_d),
+      .lost_sf_full_d         (lost_full_d),
+      .lost_sf_probe_room_d   (lost_probe_room_d),
+      .sf_lost_insert_d       (lost_insert_d),
+      .sf_lost_insert_entry_d (lost_insert_entry_d),
+      .sf_lost_clear_d        (lost_clear_d),
+      .sf_lost_poison_d       (lost_poison_d),
+      .sf_lost_pass_end_d     (lost_pass_end_d),
+      .fen_all_fenced         (fen_all_fenced),
+      .reg_sf_lost_select     (reg_sf_lost_select),
+      .reg_sf_lost_copy       (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid(reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status     (sf_reg_lost_status),
+      .sf_reg_lost_entry      (sf_reg_lost_entry)
+  );
+
+  // ==========================================================================
   // Decide stage
   // ==========================================================================
 
@@ -256,37 +297,45 @@ module cghn_sf
   assign int_offer_d = trk_sf_int_valid && !backinv_valid_w && !scrub_valid_w;
 
   cghn_sf_decide u_decide (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .decide_valid_d       (valid_d),
-      .decide_op_d          (op_d),
-      .decide_set_d         (set_in_d),
-      .decide_touched_d     (touched_in_d),
-      .decide_tag_equal_d   (tag_equal_in_d),
-      .decide_pinned_d      (pinned_in_d),
-      .decide_claimed_d     (claimed_in_d),
-      .decide_wr_pending_d  (wr_pending_d),
-      .decide_int_offer_d   (int_offer_d),
-      .fen_all_fenced       (fen_all_fenced),
-      .trk_sf_int_idx       (trk_sf_int_idx),
-      .trk_sf_int_quota_ok  (trk_sf_int_quota_ok),
-      .decide_new_set_d     (new_set_d),
-      .decide_new_touched_d (new_touched_d),
-      .decide_held_ways_d   (held_ways_d),
-      .decide_install_ways_d(install_ways_d),
-      .decide_victim_claim_d(victim_claim_d),
-      .decide_victim_tag_d  (victim_tag_d),
-      .decide_set_claim_d   (set_claim_d),
-      .sf_trk_dec_valid     (dec_valid_d),
-      .sf_trk_dec           (dec_d),
-      .sf_trk_backinv_valid (backinv_valid_d),
-      .sf_trk_backinv       (backinv_d),
-      .sf_scr_scrub_valid   (scrub_valid_d),
-      .sf_scr_scrub         (scrub_d),
-      .sf_scr_deferred      (deferred_d),
-      .sf_fen_walk_ack      (walk_ack_d),
-      .sf_mem_rd_valid      (sf_mem_rd_valid),
-      .sf_mem_rd            (sf_mem_rd)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .decide_valid_d        (valid_d),
+      .decide_op_d           (op_d),
+      .decide_set_d          (set_in_d),
+      .decide_touched_d      (touched_in_d),
+      .decide_tag_equal_d    (tag_equal_in_d),
+      .decide_pinned_d       (pinned_in_d),
+      .decide_claimed_d      (claimed_in_d),
+      .decide_wr_pending_d   (wr_pending_d),
+      .decide_int_offer_d    (int_offer_d),
+      .fen_all_fenced        (fen_all_fenced),
+      .trk_sf_int_idx        (trk_sf_int_idx),
+      .trk_sf_int_quota_ok   (trk_sf_int_quota_ok),
+      .lost_sf_hit_d         (lost_hit_d),
+      .lost_sf_full_d        (lost_full_d),
+      .lost_sf_probe_room_d  (lost_probe_room_d),
+      .decide_new_set_d      (new_set_d),
+      .decide_new_touched_d  (new_touched_d),
+      .decide_held_ways_d    (held_ways_d),
+      .decide_install_ways_d (install_ways_d),
+      .decide_victim_claim_d (victim_claim_d),
+      .decide_victim_tag_d   (victim_tag_d),
+      .decide_set_claim_d    (set_claim_d),
+      .sf_trk_dec_valid      (dec_valid_d),
+      .sf_trk_dec            (dec_d),
+      .sf_trk_backinv_valid  (backinv_valid_d),
+      .sf_trk_backinv        (backinv_d),
+      .sf_scr_scrub_valid    (scrub_valid_d),
+      .sf_scr_scrub          (scrub_d),
+      .sf_scr_deferred       (deferred_d),
+      .sf_fen_walk_ack       (walk_ack_d),
+      .sf_mem_rd_valid       (sf_mem_rd_valid),
+      .sf_mem_rd             (sf_mem_rd),
+      .sf_lost_insert_d      (lost_insert_d),
+      .sf_lost_insert_entry_d(lost_insert_entry_d),
+      .sf_lost_clear_d       (lost_clear_d),
+      .sf_lost_poison_d      (lost_poison_d),
+      .sf_lost_pass_end_d    (lost_pass_end_d)
   );
 
   // ==========================================================================
@@ -344,10 +393,9 @@ module cghn_sf
         scrub_holders_w[w] <= scrub_d.holders[w];
       end
     end
-  end
-
-  // A probe leaves its set unchanged, so the scrub takes its set and tags
-  // from the write stage rather than from registers of its own.
+  end  // A probe changes no tag, even where it moves a way into the lost-line
+  // table, so the scrub takes its set and tags from the write stage rather
+  // than from registers of its own.
   always_comb begin
     sf_scr_scrub         = '0;
     sf_scr_scrub.trk_idx = scrub_trk_idx_w;

@@ -36,5 +36,7 @@ bind cghn_sf cghn_sf_chk u_cghn_sf_chk (
     .deferred_d          (deferred_d),
     .walk_ack_d          (walk_ack_d),
     .new_set_d           (new_set_d),
-    .new_touched_d       (new_touched_d)
+    .new_touched_d       (new_touched_d),
+    .lost_insert_d       (lost_insert_d),
+    .lost_insert_entry_d (lost_insert_entry_d)
 );

@@ -40,7 +40,9 @@ module cghn_sf_chk
     input logic                     deferred_d,
     input logic                     walk_ack_d,
     input sf_set_t                  new_set_d,
-    input way_vec_t                 new_touched_d
+    input way_vec_t                 new_touched_d,
+    input logic                     lost_insert_d,
+    input lost_line_t               lost_insert_entry_d
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -57,6 +59,7 @@ module cghn_sf_chk
   logic                 spawn_w;
   logic                 unpoison_allowed_d;
   logic                 lookup_changes_nothing_d;
+  way_vec_t             moved_ways_d;
 
   function automatic logic entry_poisoned(sf_entry_t entry, cl_vec_t fenced);
     cl_vec_t holders;
@@ -71,9 +74,13 @@ module cghn_sf_chk
   assign spawn_w     = sf_trk_backinv_valid || sf_scr_scrub_valid;
 
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_way
-    assign valid_ways_d[w]      = set_in_d[w].state != SF_INV;
+    assign valid_ways_d[w] = set_in_d[w].state != SF_INV;
     assign poisoned_before_d[w] = entry_poisoned(set_in_d[w], fen_all_fenced);
-    assign poisoned_after_d[w]  = entry_poisoned(new_set_d[w], fen_all_fenced);
+    assign poisoned_after_d[w] = entry_poisoned(new_set_d[w], fen_all_fenced);
+    assign moved_ways_d[w]      = lost_insert_d &&
+        lost_insert_entry_d.line == {set_in_d[w].tag, line_set(
+        op_d.line
+    )};
   end
 
   assign hit_ways_d = tag_equal_in_d & valid_ways_d;
@@ -185,8 +192,9 @@ module cghn_sf_chk
       !pinned_in_d[backinv_d.way])
   else $error("cghn_sf: back-invalidation without an entry or on a pinned way");
 
+  // A poisoned victim only when its line moves into the lost-line table
   assert property (@(posedge clk) disable iff (!rst_n)
-      backinv_valid_d |-> !poisoned_before_d[backinv_d.way])
+      backinv_valid_d |-> !poisoned_before_d[backinv_d.way] || moved_ways_d[backinv_d.way])
   else $error("cghn_sf: poisoned victim");
 
   assert property (@(posedge clk) disable iff (!rst_n) scrub_valid_d |-> trk_sf_int_valid)
@@ -220,11 +228,17 @@ module cghn_sf_chk
       probe_d |-> (scrub_valid_d ? new_touched_d == '0 : new_touched_d == touched_in_d))
   else $error("cghn_sf: probe left touched bits");
 
-  // Poison is cleared only by MakeInvalid or by an update op that sets the
-  // state or owner or adds a holder
+  // Poison is cleared only by MakeInvalid, by an update op that sets the
+  // state or owner or adds a holder, or by a move into the lost-line table
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_d && (poisoned_before_d & ~poisoned_after_d) != '0 |-> unpoison_allowed_d)
+      valid_d && (poisoned_before_d & ~poisoned_after_d & ~moved_ways_d) != '0 |->
+      unpoison_allowed_d)
   else $error("cghn_sf: poison erased");
+
+  // A move takes the line of a poisoned way of the op's own set
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_insert_d |-> valid_d && (moved_ways_d & poisoned_before_d) != '0)
+  else $error("cghn_sf: lost-line table given a line that was not poisoned here");
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
