@@ -1597,6 +1597,7 @@
     pass();
   endtask
 
+  `include "cghn_tests_hang.svh"
   `include "cghn_tests_faults.svh"
 
   // ==========================================================================
@@ -1633,6 +1634,7 @@
       "case_sfpipe_claim_window":      test_case_sfpipe_claim_window();
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
       "stale_bits":                    test_stale_bits();
+      "case_hang_inherited_way":       test_case_hang_inherited_way();
       "fault_recoverable",
       "fault_fatal",
       "fault_dup_full_load",
