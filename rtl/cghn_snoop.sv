@@ -43,9 +43,6 @@ module cghn_snoop
   localparam int ROW_INDEX_W = $clog2(SCR_ROWS);
   localparam int ENTRIES = TRK_DEPTH + SCR_ENTRIES;
   localparam int ENTRY_INDEX_W = $clog2(ENTRIES);
-  localparam int IDENT_W = TRK_W + WAY_W;
-
-  typedef logic [IDENT_W-1:0] ident_t;
 
   // ==========================================================================
   // Declarations
@@ -94,7 +91,7 @@ module cghn_snoop
   cl_state_e                       resp_state             [ N_CLUSTERS];
   cl_vec_t                         resp_accepted;
   cl_vec_t                         resp_bad;
-  ident_t                          resp_ident             [ N_CLUSTERS];
+  synd_t                           resp_entry             [ N_CLUSTERS];
 
   // Tracker entries
   way_t                            trk_way_q              [  TRK_DEPTH];
@@ -168,7 +165,7 @@ module cghn_snoop
   logic                            expiring_found;
   cl_t                             credit_expiring_index;
   cl_vec_t                         timeout_event;
-  ident_t                          timeout_ident;
+  synd_t                           timeout_entry;
 
   // ==========================================================================
   // Input registers
@@ -333,7 +330,12 @@ module cghn_snoop
           (ing_snp_srsp[c].op == SRSP_SNP_RESP || ing_snp_srsp[c].op == SRSP_SNP_RESP_DATA);
       resp_data[c] = ing_snp_srsp[c].op == SRSP_SNP_RESP_DATA;
       resp_state[c] = ing_snp_srsp[c].state;
-      resp_ident[c] = {ing_snp_srsp[c].trk_idx, ing_snp_srsp[c].way};
+      // A refused response is logged like a bad SRSP flit at the ingress,
+      // with the tracker index and the flit header. Its parity was checked
+      // there, so it is rebuilt here.
+      resp_entry[c] = '0;
+      resp_entry[c].ident = 12'(ing_snp_srsp[c].trk_idx);
+      resp_entry[c].line = 32'({ing_snp_srsp[c], ^ing_snp_srsp[c]});
     end
   end
 
@@ -640,9 +642,17 @@ module cghn_snoop
       .first_index (credit_expiring_index)
   );
 
-  assign timeout_ident = expiring_found ?
-      {entry_payload[expiring_index].trk_idx, entry_payload[expiring_index].way} :
-      {port_pick[credit_expiring_index].trk_idx, port_pick[credit_expiring_index].way};
+  // A timeout entry names the snoop's tracker index and line.
+  always_comb begin
+    timeout_entry = '0;
+    if (expiring_found) begin
+      timeout_entry.ident = 12'(entry_payload[expiring_index].trk_idx);
+      timeout_entry.line  = 32'(entry_payload[expiring_index].line);
+    end else begin
+      timeout_entry.ident = 12'(port_pick[credit_expiring_index].trk_idx);
+      timeout_entry.line  = 32'(port_pick[credit_expiring_index].line);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -656,15 +666,13 @@ module cghn_snoop
   // Syndromes
   // ==========================================================================
 
-  cghn_snp_synd #(
-      .IDENT_W(IDENT_W)
-  ) u_synd (
+  cghn_snp_synd u_synd (
       .clk               (clk),
       .rst_n             (rst_n),
       .bad_event         (resp_bad),
-      .bad_ident         (resp_ident),
+      .bad_entry         (resp_entry),
       .timeout_event     (timeout_event),
-      .timeout_ident     (timeout_ident),
+      .timeout_entry     (timeout_entry),
       .snp_fen_synd_valid(snp_fen_synd_valid),
       .snp_fen_synd      (snp_fen_synd),
       .fen_snp_synd_ready(fen_snp_synd_ready)

@@ -7,35 +7,41 @@
 // burst of bad responses logs the first of them only.
 module cghn_snp_synd
   import cghn_pkg::*;
-#(
-    parameter int unsigned IDENT_W = TRK_W + WAY_W
-) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    // Events
-    input  cl_vec_t               bad_event,
-    input  logic    [IDENT_W-1:0] bad_ident         [N_CLUSTERS],
-    input  cl_vec_t               timeout_event,
-    input  logic    [IDENT_W-1:0] timeout_ident,
+(
+    input  logic    clk,
+    input  logic    rst_n,
+    // Events, with the identifier and word 1 of each entry
+    input  cl_vec_t bad_event,
+    // Only the identifier and line fields of an event entry are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  synd_t   bad_entry         [N_CLUSTERS],
+    input  cl_vec_t timeout_event,
+    input  synd_t   timeout_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Syndrome output
-    output logic                  snp_fen_synd_valid,
-    output synd_t                 snp_fen_synd,
-    input  logic                  fen_snp_synd_ready
+    output logic    snp_fen_synd_valid,
+    output synd_t   snp_fen_synd,
+    input  logic    fen_snp_synd_ready
 );
 
   localparam int SLOTS = 2 * N_CLUSTERS;
   localparam int SLOT_W = $clog2(SLOTS);
 
-  logic  [ SLOTS-1:0]              slot_valid_q;
-  logic  [ SLOTS-1:0][IDENT_W-1:0] slot_ident_q;
-  logic  [ SLOTS-1:0]              slot_event;
-  logic  [ SLOTS-1:0][IDENT_W-1:0] event_ident;
-  logic  [ SLOTS-1:0]              slot_gnt;
-  logic  [SLOT_W-1:0]              slot_gnt_index;
-  logic                            out_load;
-  logic  [ SLOTS-1:0]              slot_take;
-  logic                            timeout_slot;
-  synd_t                           synd_s0;
+  typedef struct packed {
+    logic [11:0] ident;
+    logic [31:0] line;
+  } slot_t;
+
+  logic  [ SLOTS-1:0] slot_valid_q;
+  slot_t [ SLOTS-1:0] slot_q;
+  logic  [ SLOTS-1:0] slot_event;
+  slot_t [ SLOTS-1:0] event_slot;
+  logic  [ SLOTS-1:0] slot_gnt;
+  logic  [SLOT_W-1:0] slot_gnt_index;
+  logic               out_load;
+  logic  [ SLOTS-1:0] slot_take;
+  logic               timeout_slot;
+  synd_t              synd_s0;
 
   // ==========================================================================
   // Slots
@@ -46,8 +52,8 @@ module cghn_snp_synd
 
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin
-      event_ident[c]            = bad_ident[c];
-      event_ident[N_CLUSTERS+c] = timeout_ident;
+      event_slot[c]            = '{ident: bad_entry[c].ident, line: bad_entry[c].line};
+      event_slot[N_CLUSTERS+c] = '{ident: timeout_entry.ident, line: timeout_entry.line};
     end
   end
 
@@ -65,7 +71,7 @@ module cghn_snp_synd
 
     always_ff @(posedge clk) begin
       if (slot_event[s] && (!slot_valid_q[s] || slot_take[s])) begin
-        slot_ident_q[s] <= event_ident[s];
+        slot_q[s] <= event_slot[s];
       end
     end
   end
@@ -92,7 +98,8 @@ module cghn_snp_synd
     synd_s0.src = timeout_slot ? SYN_TIMEOUT : SYN_BAD_SRSP;
     synd_s0.err = ERR_NONE;
     synd_s0.cluster = 4'(unsigned'(timeout_slot ? int'(slot_gnt_index) - N_CLUSTERS : int'(slot_gnt_index)));
-    synd_s0.ident = 12'(slot_ident_q[slot_gnt_index]);
+    synd_s0.ident = slot_q[slot_gnt_index].ident;
+    synd_s0.line = slot_q[slot_gnt_index].line;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -625,7 +625,16 @@ module tb_cghn_snoop;
     end
   endtask
 
-  task automatic expect_synd(synd_src_e src, int cluster, trk_t idx, way_t way);
+  // Word 1 of a refused response is its SRSP flit header
+  function automatic logic [31:0] srsp_header(srsp_op_e op, trk_t idx, way_t way, cl_state_e state);
+    srsp_msg_t msg;
+    msg = '{op: op, trk_idx: idx, way: way, state: state};
+    return 32'({msg, ^msg});
+  endfunction
+
+  // The identifier is the tracker index; word 1 is checked when given.
+  task automatic expect_synd(synd_src_e src, int cluster, trk_t idx, way_t way,
+                             bit check_line = 1'b0, logic [31:0] line = '0);
     int waited;
     waited = 0;
     while (synd_log.size() == 0 && waited < 40) begin
@@ -637,17 +646,18 @@ module tb_cghn_snoop;
       return;
     end
     if (synd_log[0].src !== src || int'(synd_log[0].cluster) != cluster ||
-        synd_log[0].ident !== 12'({idx, way})) begin
+        synd_log[0].ident !== 12'(idx) || (check_line && synd_log[0].line !== line)) begin
       fail($sformatf(
-           "syndrome src %0d cluster %0d ident %h, expected %0d %0d %h",
+           "syndrome src %0d cluster %0d ident %h word 1 %h, expected %0d %0d %h %h (way %0d)",
            synd_log[0].src,
            synd_log[0].cluster,
            synd_log[0].ident,
+           synd_log[0].line,
            src,
            cluster,
-           12'({
-             idx, way
-           })
+           12'(idx),
+           line,
+           way
            ));
     end
     void'(synd_log.pop_front());
@@ -856,11 +866,11 @@ module tb_cghn_snoop;
     trk_request(6'd30, 3'd5, SNP_INVALID, line, 6'b00_0100);
     expect_snoop(2, 6'd30, 3'd5, SNP_INVALID, line);
     respond(3, 6'd30, 3'd5, CL_I);
-    expect_synd(SYN_BAD_SRSP, 3, 6'd30, 3'd5);
+    expect_synd(SYN_BAD_SRSP, 3, 6'd30, 3'd5, 1'b1, srsp_header(SRSP_SNP_RESP, 6'd30, 3'd5, CL_I));
     respond(2, 6'd30, 3'd5, CL_I, 1'b1);
     expect_synd(SYN_BAD_SRSP, 2, 6'd30, 3'd5);
     respond(2, 6'd30, 3'd5, CL_S);
-    expect_synd(SYN_BAD_SRSP, 2, 6'd30, 3'd5);
+    expect_synd(SYN_BAD_SRSP, 2, 6'd30, 3'd5, 1'b1, srsp_header(SRSP_SNP_RESP, 6'd30, 3'd5, CL_S));
     step(5);
     expect_no_result(6'd30);
 
@@ -958,7 +968,7 @@ module tb_cghn_snoop;
       fail("no single timeout pulse for cluster 5 at the eighth tick");
     end
     timeout_log.delete();
-    expect_synd(SYN_TIMEOUT, 5, 6'd40, 3'd6);
+    expect_synd(SYN_TIMEOUT, 5, 6'd40, 3'd6, 1'b1, 32'(line));
     expect_result(6'd40, 6'b11_0000, '0, 6'b10_0000);
 
     // A late answer is refused
@@ -1158,7 +1168,7 @@ module tb_cghn_snoop;
       fail("no single timeout pulse for cluster 1 at the eighth tick");
     end
     timeout_log.delete();
-    expect_synd(SYN_TIMEOUT, 1, 6'd51, 3'd1);
+    expect_synd(SYN_TIMEOUT, 1, 6'd51, 3'd1, 1'b1, 32'(line));
 
     // The fence that follows completes the snoop, and it never leaves
     step(3);
