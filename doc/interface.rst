@@ -362,8 +362,8 @@ times out if no valid response follows.
 Snoops are sent to each target on its own. A snoop to cluster H never waits
 for the credits, answers or fence of another cluster, so a cluster that
 holds back its SNP credits delays only its own snoops. Snoops to one cluster
-are sent in an order that the specification leaves free. Two snoops of one
-line are never outstanding together (section 11).
+may leave in any order, because two snoops of one line are never outstanding
+together (section 11).
 
 The snoop wait of H is counted from the cycle t0 in which the home takes the
 snoop into its snoop engine (the handshake of ``trk_snp_req`` or
