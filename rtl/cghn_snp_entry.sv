@@ -51,6 +51,8 @@ module cghn_snp_entry
   cl_vec_t             gone;
   logic                refused;
   logic                update_en;
+  logic                live_next;
+  cl_vec_t             pending_next;
 
   // ==========================================================================
   // Response rule
@@ -105,7 +107,6 @@ module cghn_snp_entry
   assign entry_expire     = expire ? pending_left : '0;
   assign gone             = pending_dead | entry_expire;
   assign refused          = (resp_hit & ~entry_accept) != '0;
-  assign entry_complete   = entry_live && pending_q == '0;
   assign update_en        = entry_live && (resp_hit != '0 || pending_q != '0 || timeout_tick);
   assign entry_unsent     = unsent_q;
 
@@ -116,6 +117,20 @@ module cghn_snp_entry
       entry_live <= 1'b1;
     end else if (entry_report) begin
       entry_live <= 1'b0;
+    end
+  end
+
+  // Completion is registered from the next state, so that the result
+  // arbiter starts at a flop. It equals entry_live && pending_q == 0.
+  assign live_next = entry_alloc || (entry_live && !entry_report);
+  assign pending_next = entry_alloc ? alloc_send :
+      (update_en ? (expire ? '0 : pending_left) : pending_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_complete <= 1'b0;
+    end else begin
+      entry_complete <= live_next && pending_next == '0;
     end
   end
 
