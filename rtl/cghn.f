@@ -34,6 +34,7 @@ rtl/cghn_sf.sv
 rtl/cghn_snp_entry.sv
 rtl/cghn_snp_port.sv
 rtl/cghn_snp_synd.sv
+rtl/cghn_snp_result_arb.sv
 rtl/cghn_snoop.sv
 rtl/cghn_scrub.sv
 rtl/cghn_mem_match.sv

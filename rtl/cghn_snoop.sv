@@ -43,6 +43,7 @@ module cghn_snoop
   localparam int ROW_INDEX_W = $clog2(SCR_ROWS);
   localparam int ENTRIES = TRK_DEPTH + SCR_ENTRIES;
   localparam int ENTRY_INDEX_W = $clog2(ENTRIES);
+  localparam int TRK_GROUP = 8;
 
   // ==========================================================================
   // Declarations
@@ -476,13 +477,13 @@ module cghn_snoop
   // Tracker results
   // ==========================================================================
 
-  cghn_rr_arb #(
-      .N(TRK_DEPTH)
+  cghn_snp_result_arb #(
+      .N    (TRK_DEPTH),
+      .GROUP(TRK_GROUP)
   ) u_trk_result_arb (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_req      (trk_complete),
-      .arb_advance  (1'b1),
       .arb_gnt      (trk_gnt),
       .arb_gnt_index(trk_gnt_index)
   );
@@ -543,13 +544,13 @@ module cghn_snoop
   // Scrub results
   // ==========================================================================
 
-  cghn_rr_arb #(
-      .N(SCR_ENTRIES)
+  cghn_snp_result_arb #(
+      .N    (SCR_ENTRIES),
+      .GROUP(SF_WAYS)
   ) u_scr_result_arb (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_req      (scr_complete),
-      .arb_advance  (1'b1),
       .arb_gnt      (scr_gnt),
       .arb_gnt_index(scr_gnt_index)
   );

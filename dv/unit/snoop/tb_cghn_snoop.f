@@ -13,6 +13,7 @@ rtl/cghn_rsp_age.sv
 rtl/cghn_snp_entry.sv
 rtl/cghn_snp_port.sv
 rtl/cghn_snp_synd.sv
+rtl/cghn_snp_result_arb.sv
 rtl/cghn_snoop.sv
 rtl/cghn_scrub.sv
 rtl/assert/cghn_fifo_chk.sv
