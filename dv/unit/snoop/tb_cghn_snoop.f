@@ -9,9 +9,11 @@ rtl/prim/cghn_credit.sv
 rtl/prim/cghn_credit_sat.sv
 rtl/prim/cghn_ram_1p.sv
 rtl/prim/cghn_ram_1r1w.sv
+rtl/cghn_rsp_age.sv
 rtl/cghn_snp_entry.sv
 rtl/cghn_snp_port.sv
 rtl/cghn_snp_synd.sv
+rtl/cghn_snp_result_arb.sv
 rtl/cghn_snoop.sv
 rtl/cghn_scrub.sv
 rtl/assert/cghn_fifo_chk.sv
