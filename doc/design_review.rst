@@ -159,5 +159,140 @@ case, the decision taken, and its coverage.
      - Poisoned entries fill a set and give healthy clusters errors on lines
        the fenced cluster never held.
      - loss of service
-     - No fix yet. Listed as a known issue.
-     - case_poison_full_set shows the loss of service
+     - Fixed by the lost-line table (C11 below).
+     - case_poison_full_set, lost_table_full, lost_readout
+
+3 Review of the closure changes
+===============================
+
+Four changes made for timing closure and fault containment altered the
+architecture: the tracker's two-cycle retirement, the snoop filter's
+decision register and victim order, snoops issued per target with a
+free-running scrub interval, and the lost-line table. Before their RTL was
+written, each was read against the existing RTL by a designer of another
+unit, who worked concrete cases through it (requests admitted or replayed in
+the cycle of a retirement, a successor linked to a retiring tail, a pinned
+way handed over while a lookup of its set is in the pipe, credits returned
+while snoops wait, a full table, a fence or MakeInvalid in the middle of a
+move, reset in the middle). The rows below list the faults shown, including
+those that the designers found in the existing design while preparing the
+change, and the cases that were worked and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 26 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A lookup admitted or replayed in the cycle of a retirement on its set
+       still counts the retiring entry's way as pinned but does not note the
+       retirement. With every other way of the set poisoned it parks and
+       nothing wakes it (existing design).
+     - hang
+     - A retirement in the admission cycle of a lookup counts as its wake-up.
+     - tb_cghn_tracker (case_retire_set), case_hang_admit_wake
+   * - C2
+     - A request parked behind a scrub lock in the cycle in which that scrub
+       entry retires waits for an unrelated retirement (existing design).
+     - stall
+     - The admitted entry goes straight to the replay queue when its
+       admission cycle holds an internal retirement or one on its set.
+     - tb_cghn_tracker (case_retire_scrub)
+   * - C3
+     - A request admitted or replayed in the pick or retire cycle of the tail
+       of its line, or a retry resolved in the retire cycle of its claiming
+       back-invalidation, could link behind an entry freed in that cycle.
+     - none shown
+     - In the retire cycle admission and retry compare with the registered
+       pick, write no link and wake the entry with the retiring way.
+     - tb_cghn_tracker (case_retire_line, case_retire_retry)
+   * - C4
+     - A pinned way handed from a retiring entry to its successor while a
+       lookup of the same set is in the pipe, and reset between the pick and
+       the retire cycle.
+     - none shown
+     - The retiring entry pins the way through the retire cycle and the
+       successor from the next. The registered pick is reset with the
+       entries.
+     - tb_cghn_tracker (case_retire_handover, case_retire_reset)
+   * - C5
+     - Two ops with spawns decide in consecutive cycles. The tracker still
+       offers the first spawn's internal entry to the second, so both
+       transactions take one entry.
+     - data corruption
+     - No spawn while a spawn sits in the decision register. The lookup
+       parks, or the probe is deferred, as with no free entry.
+     - tb_cghn_sf, assertion in cghn_sf_chk
+   * - C6
+     - The tracker shows a decision from the second cycle after the decide
+       cycle. An op of the same set issued in the first cycle would see
+       neither the new pin nor the claim.
+     - none shown
+     - None needed, because the older op writes its bank in that cycle and
+       no op of its set can be issued then.
+     - tb_cghn_sf (pins shown two cycles late, taken ways checked)
+   * - C7
+     - Without saturating age bits every way of a busy set becomes touched
+       between probes, and a miss would take UQ or OW ways and wait for
+       their back-invalidation while SC ways are present.
+     - performance
+     - Touched SC ways form a group of their own ahead of any other way.
+     - tb_cghn_sf (victim order)
+   * - C8
+     - With per-target issue and the snoop age running from the take, a
+       cluster that answers every snoop and returns every credit within 100
+       cycles but is sent 56 snoops at once sees its last snoop sent about
+       1,400 cycles after the take and is fenced.
+     - false fence
+     - The credit wait is timed per port and restarts whenever a credit
+       comes. The answer wait starts once the snoop has left to every
+       target.
+     - tb_cghn_snoop (slow cluster with a backlog of 56)
+   * - C9
+     - A cluster answers a snoop ID before the home has sent that snoop to
+       it. The entry completed and freed its index while the snoop was still
+       queued, and the flit was sent later under a reused index.
+     - misdirected snoop
+     - An answer is accepted only once the snoop has left to that target.
+       Otherwise it is refused and logged.
+     - tb_cghn_snoop (early answer), cghn_snoop_chk
+   * - C10
+     - A deferred probe that stays due could be issued again within five
+       cycles, and a set whose probe keeps being deferred would take op slots
+       ahead of new requests.
+     - performance
+     - After a deferral no probe is issued until the next interval ends.
+     - tb_cghn_snoop (probe rate)
+   * - C11
+     - Poisoned entries fill a set, so a healthy miss gets error 10 for a
+       line the fenced cluster never held, and software cannot find the
+       poisoned lines.
+     - loss of service
+     - A poisoned way that no transaction uses moves into the lost-line
+       table when no other victim exists, and scrub probes move poison while
+       a quarter of the table is free. LOST_* registers read and clear it.
+     - tb_cghn_sf, tb_cghn_sf_lost, case_poison_full_set, lost_readout
+   * - C12
+     - A lookup one op behind a move compared the table before the entry was
+       written and would be served as a miss.
+     - data corruption
+     - The move claims the line like a back-invalidation victim, so the
+       lookup is retried and then hits the table.
+     - tb_cghn_sf (claims), cghn_sf_lost_chk
+   * - C13
+     - LOST_CLEAR by line after a MakeInvalid, a new fill and a new fence
+       lost the same line again removed the second record, and a later read
+       got old memory data with no error.
+     - data corruption
+     - An entry can be cleared only after LOST_SELECT has shown it, and a new
+       fill hides it again.
+     - tb_cghn_sf_lost (re-loss case)
+   * - C14
+     - A full table and a set of poisoned ways with nothing pinned.
+     - none
+     - The miss gets error 10 naming the set, and no poison is dropped.
+     - tb_cghn_sf (full table), lost_table_full
