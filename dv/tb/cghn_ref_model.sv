@@ -25,6 +25,9 @@ package cghn_ref_pkg;
     cl_state_e  hold      [line_key_t][N_CLUSTERS];
     longint     hold_since[line_key_t][N_CLUSTERS];
 
+    // Lines whose holders changed since the last per-cycle check
+    bit         touched[line_key_t];
+
     // Clusters that held the line E, M or O
     cl_vec_t    owned_by[line_key_t];
 
@@ -140,6 +143,7 @@ package cghn_ref_pkg;
       end
       if (hold[line][cluster] == CL_I && state != CL_I) hold_since[line][cluster] = cycle;
       hold[line][cluster] = state;
+      touched[line] = 1'b1;
       if (state inside {CL_E, CL_M, CL_O}) begin
         if (!owned_by.exists(line)) owned_by[line] = '0;
         owned_by[line][cluster] = 1'b1;
@@ -176,6 +180,14 @@ package cghn_ref_pkg;
 
     function void check_all();
       foreach (hold[line]) check_line(line);
+      touched.delete();
+    endfunction
+
+    // Only a change of holders can break the invariant, so the per-cycle
+    // check visits the lines changed since the last one.
+    function void check_touched();
+      foreach (touched[line]) check_line(line);
+      touched.delete();
     endfunction
 
     // A cluster granted UC or UD is the only holder
@@ -255,6 +267,7 @@ package cghn_ref_pkg;
       end
       hold.delete();
       hold_since.delete();
+      touched.delete();
       owned_by.delete();
       poison_dirty.delete();
       poison_after.delete();
