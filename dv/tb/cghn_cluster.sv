@@ -140,6 +140,7 @@ package cghn_cluster_pkg;
 
     cl_state_e   cache_state[line_key_t];
     line_data_t  cache_data [line_key_t];
+    line_key_t   cache_order[$];
     cl_state_e   wbb_state  [line_key_t];
     line_data_t  wbb_data   [line_key_t];
     bit          wbb_illegal[line_key_t];
@@ -234,6 +235,36 @@ package cghn_cluster_pkg;
 
     function int held_lines();
       return cache_state.size();
+    endfunction
+
+    // ========================================================================
+    // Cache contents
+    // ========================================================================
+
+    // Position of a line in cache_order, or of the first larger line
+    function int order_rank(line_key_t line);
+      int low;
+      int high;
+      low  = 0;
+      high = cache_order.size();
+      while (low < high) begin
+        int middle;
+        middle = (low + high) >> 1;
+        if (cache_order[middle] < line) low = middle + 1;
+        else high = middle;
+      end
+      return low;
+    endfunction
+
+    function void cache_set(line_key_t line, cl_state_e state);
+      if (!cache_state.exists(line)) cache_order.insert(order_rank(line), line);
+      cache_state[line] = state;
+    endfunction
+
+    function void cache_remove(line_key_t line);
+      if (cache_state.exists(line)) cache_order.delete(order_rank(line));
+      cache_state.delete(line);
+      cache_data.delete(line);
     endfunction
 
     // ========================================================================
@@ -349,8 +380,7 @@ package cghn_cluster_pkg;
             wbb_state[line] = cache_state[line];
             wbb_data[line]  = cache_data[line];
           end
-          cache_state.delete(line);
-          cache_data.delete(line);
+          cache_remove(line);
         end
         REQ_EVICT: begin
           if (state_of(line) inside {CL_M, CL_O}) begin
@@ -392,8 +422,8 @@ package cghn_cluster_pkg;
       end
       data = random_data();
       trace(line, $sformatf("cluster %0d stores %h", id, data[BEATS*DATA_W-1-:32]));
-      cache_state[line] = CL_M;
-      cache_data[line]  = data;
+      cache_set(line, CL_M);
+      cache_data[line] = data;
       rm.set_hold(id, line, CL_M);
       rm.store(id, line, data);
     endfunction
@@ -405,8 +435,7 @@ package cghn_cluster_pkg;
 
     function void drop(line_key_t line);
       trace(line, $sformatf("cluster %0d drops the line", id));
-      cache_state.delete(line);
-      cache_data.delete(line);
+      cache_remove(line);
       rm.set_hold(id, line, CL_I);
     endfunction
 
@@ -494,12 +523,25 @@ package cghn_cluster_pkg;
       endcase
     endfunction
 
+    // A random line that is neither busy nor kept, counted in key order.
+    // The few lines left out are skipped by rank, which avoids a walk over
+    // the whole cache for every miss of a full cache.
     function void evict_some();
-      line_key_t lines[$];
-      foreach (cache_state[line]) begin
-        if (!busy.exists(line) && !keep_lines.exists(line)) lines.push_back(line);
+      int skipped[$];
+      int count;
+      int pick;
+      foreach (busy[line]) begin
+        if (cache_state.exists(line) && !keep_lines.exists(line)) begin
+          skipped.push_back(order_rank(line));
+        end
       end
-      if (lines.size() != 0) evict_line(lines[$urandom_range(lines.size() - 1)]);
+      foreach (keep_lines[line]) if (cache_state.exists(line)) skipped.push_back(order_rank(line));
+      count = cache_order.size() - skipped.size();
+      if (count == 0) return;
+      pick = $urandom_range(count - 1);
+      skipped.sort();
+      foreach (skipped[i]) if (skipped[i] <= pick) pick++;
+      evict_line(cache_order[pick]);
     endfunction
 
     // ========================================================================
@@ -565,8 +607,8 @@ package cghn_cluster_pkg;
         GRANT_UC: state = CL_E;
         default:  state = CL_M;
       endcase
-      cache_state[line] = state;
-      cache_data[line]  = data;
+      cache_set(line, state);
+      cache_data[line] = data;
       rm.set_hold(id, line, state);
       if (state != CL_S) rm.check_sole(id, line, txn.grant.name());
 
@@ -657,7 +699,7 @@ package cghn_cluster_pkg;
           end
           rm.trk_check(id, flit.trk_idx, "Comp");
           state = flit.grant == GRANT_UD ? CL_M : CL_E;
-          cache_state[line] = state;
+          cache_set(line, state);
           rm.set_hold(id, line, state);
           rm.check_sole(id, line, flit.grant.name());
           cover_event(flit.grant == GRANT_UD ? EV_UPGRADE_COMP_UD : EV_UPGRADE_COMP_UC);
@@ -869,10 +911,9 @@ package cghn_cluster_pkg;
       if (in_wbb) begin
         wbb_state[line] = next;
       end else if (next == CL_I) begin
-        cache_state.delete(line);
-        cache_data.delete(line);
+        cache_remove(line);
       end else begin
-        cache_state[line] = next;
+        cache_set(line, next);
       end
       rm.set_hold(id, line, next);
 
@@ -938,6 +979,7 @@ package cghn_cluster_pkg;
       busy.delete();
       cache_state.delete();
       cache_data.delete();
+      cache_order.delete();
       wbb_state.delete();
       wbb_data.delete();
       wbb_illegal.delete();
