@@ -99,6 +99,12 @@ package cghn_cluster_pkg;
     int unsigned wrong_snoop_pct;
     bit          keep_req_in_reset;
 
+    // Write-back data marked invalid while the line is still held dirty
+    bit          wb_data_invalid;
+
+    // SNP credits kept back while set, the other channels unaffected
+    bit          snp_credits_held;
+
     // ========================================================================
     // Port values
     // ========================================================================
@@ -744,6 +750,9 @@ package cghn_cluster_pkg;
       end
       if (wbb_illegal.exists(line)) begin
         data_state = WDAT_DIRTY;
+      end else if (wb_data_invalid) begin
+        data_state = WDAT_INVALID;
+        if (wbb_state[line] inside {CL_M, CL_O}) rm.mark_lost(line);
       end else begin
         case (wbb_state[line])
           CL_M, CL_O: data_state = WDAT_DIRTY;
@@ -1151,7 +1160,7 @@ package cghn_cluster_pkg;
 
     function void return_credits();
       if (silent || !(link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) || !in_coh_ack) return;
-      if (snp_owed != 0 && $urandom_range(99) < credit_pct) begin
+      if (snp_owed != 0 && !snp_credits_held && $urandom_range(99) < credit_pct) begin
         snp_credit = 1'b1;
         snp_owed--;
       end
