@@ -486,9 +486,13 @@ coverage-report:
 # Measured targets
 # ============================================================================
 
-MEASURE_DIR  := build/measure
-MEASURE_RUNS := miss_latency:MISS_LATENCY throughput:THROUGHPUT \
-                stale_bits:STALE_PCT silent_cluster:FENCE_CYCLES
+MEASURE_DIR     := build/measure
+MEASURE_RUNS    := miss_latency:MISS_LATENCY throughput:THROUGHPUT \
+                   stale_bits:STALE_PCT silent_cluster:FENCE_CYCLES
+
+# The stale-bit measurement runs four walks of the scrubber over 2,048 sets,
+# which is longer than a per-landing test may take.
+MEASURE_TIMEOUT ?= 1800
 
 # Each run of the four-state simulator prints its figure on one line, and a
 # run that fails or prints none fails the target.
@@ -498,7 +502,7 @@ measure:
 	for run in $(MEASURE_RUNS); do \
 	  test=$${run%%:*}; key=$${run##*:}; log=$(MEASURE_DIR)/$$test.log; \
 	  mkdir -p $(MEASURE_DIR)/cache.$$test; \
-	  if timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(TOP_TB),-f $(TOP_TB_LIST) \
+	  if timeout $(MEASURE_TIMEOUT) $(call SIM_RUN,$(TOP_TB),-f $(TOP_TB_LIST) \
 	      +test=$$test +seed=1,1,$(MEASURE_DIR)/cache.$$test) > $$log 2>&1 \
 	      && grep -q 'TEST PASSED' $$log && grep -q "^$$key" $$log; then \
 	    echo "measure: $$(grep -m1 "^$$key" $$log)"; \

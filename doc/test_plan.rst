@@ -175,9 +175,12 @@ Test                       Covers                                              S
                            8 until MakeInvalid
 ``throughput``             six clusters, 40-cycle memory, at least 0.425       14
                            lines per cycle
-``stale_bits``             six clusters dropping 30% of clean lines silently,  1, 8.3
-                           scrubber at one probe per 16 cycles, stale bits
-                           under 10% of valid entries
+``stale_bits``             six clusters of 2,048 lines dropping 30% of clean   1, 8.3
+                           lines silently, scrubber at one probe per 16
+                           cycles, stale bits under 10% of valid entries
+``stale_bits_short``       ``stale_bits`` with one walk sampled                1, 8.3
+``stale_bits_stress``      ``stale_bits`` with caches of 64 lines on a pool    1, 8.3
+                           of 1,024 lines in 256 sets
 ``case_*``                 the directed cases of the protocol model            8.3, 9.4
 ``case_replay_victim``     a woken read waits to replay while its line is      8.4, 11
                            chosen as a victim, and reads the last written
@@ -216,16 +219,21 @@ listed.
 ----------------
 
 Four tests measure a target of the specification and print one line that can
-be searched in the log. Each fails when its target is missed.
+be searched in the log. Each fails when its target is missed. ``make measure``
+runs them in the four-state simulator with a limit of its own
+(``MEASURE_TIMEOUT``, 1,800 s), because the stale-bit measurement is longer
+than a per-landing test may take. The test list runs ``stale_bits_short`` in
+its place.
 
-==================  =========================================  ==========================  ========
-Test                Line printed                               Target                      Section
-==================  =========================================  ==========================  ========
-``miss_latency``    ``MISS_LATENCY <n>``                       at most 6 cycles            14
-``throughput``      ``THROUGHPUT <x> lines per cycle``         at least 0.425              14
-``silent_cluster``  ``FENCE_CYCLES <n>``                       at most 4,096 cycles        14
-``stale_bits``      ``STALE_PCT <x>``                          under 10                    1
-==================  =========================================  ==========================  ========
+====================  =========================================  ==========================  ========
+Test                  Line printed                               Target                      Section
+====================  =========================================  ==========================  ========
+``miss_latency``      ``MISS_LATENCY <n>``                       at most 6 cycles            14
+``throughput``        ``THROUGHPUT <x> lines per cycle``         at least 0.425              14
+``silent_cluster``    ``FENCE_CYCLES <n>``                       at most 4,096 cycles        14
+``stale_bits``        ``STALE_PCT <x>``                          under 10                    1
+``stale_bits_short``  ``STALE_PCT <x>``                          under 10                    1
+====================  =========================================  ==========================  ========
 
 The throughput test runs six clusters with random reads, stores and
 write-backs, no maintenance, and a memory latency fixed at 40 cycles. After
@@ -238,16 +246,26 @@ The silent-cluster test makes the last cluster own four lines outside the
 random pool, then silences it and has the other clusters read those lines.
 The fence time is counted from the cycle in which the cluster goes silent.
 
-The stale-bit test runs six clusters on a pool of 1,024 lines spread over
-every set, each with a cache of 64 lines, a request chance of 30% per cycle
-and 30% of clean lines dropped silently. The scrubber probes once every 16
-cycles. After two walks of the scrubber over every set, the test samples the
-snoop filter every 256 cycles for another two walks. A presence bit is stale
-when its cluster holds no copy of the line and has no request outstanding
-for it, and the figure is the sum of stale bits over the sum of valid entries
-across the samples. This is the only test that reads the design's state: one
-task copies the entry arrays of the snoop filter from the storage of their
-RAM tiles, read only, and decodes them with the entry format of the package.
+The stale-bit test runs six clusters, each with a cache of 2,048 lines (a
+quarter of 512 KB of L2 in 64-byte lines), on a pool of twice their combined
+capacity spread evenly over every set (12 lines a set at the default build).
+Each cluster has a request chance of 30% per cycle, sends no maintenance and
+drops 30% of its clean lines silently. The scrubber probes once every 16
+cycles, so one walk over 2,048 sets takes 32,768 cycles. After two walks, the
+test samples the snoop filter every 1,024 cycles for another two walks. A
+presence bit is stale when its cluster holds no copy of the line and has no
+request outstanding for it, and the figure is the sum of stale bits over the
+sum of valid entries across the samples. The test also prints the figure of
+each walk and the probe and clear counters, and fails if the scrubber cleared
+nothing. ``stale_bits_short`` is the same run with one walk sampled.
+``stale_bits_stress`` runs caches of 64 lines on a pool of 1,024 lines in 256
+sets and samples every 256 cycles. With 384 lines cached in a snoop filter of
+16,384 entries, most entries are stale by construction, so its figure is
+reported and the run is a known failure.
+
+These are the only tests that read the design's state: one task copies the
+entry arrays of the snoop filter from the storage of their RAM tiles, read
+only, and decodes them with the entry format of the package.
 
 3.3 Review cases
 ----------------

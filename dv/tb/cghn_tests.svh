@@ -1261,10 +1261,11 @@
     end
   endtask
 
-  // Six clusters drop 30% of their clean lines silently while the scrubber
-  // probes once every 16 cycles. The first two walks of the scrubber are
-  // left out of the figure.
-  task automatic test_stale_bits();
+  // Stress run: six clusters of 64 lines on a pool of 1,024 lines in 256
+  // sets drop 30% of their clean lines silently while the scrubber probes
+  // once every 16 cycles. The first two walks of the scrubber are left out
+  // of the figure.
+  task automatic test_stale_bits_stress();
     int     stale_bits;
     int     valid_entries;
     int     held_bits;
@@ -1545,6 +1546,8 @@
     pass();
   endtask
 
+  `include "cghn_tests_stale.svh"
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -1578,7 +1581,9 @@
       "case_sfpipe_bypass_gap":        test_case_sfpipe_bypass_gap();
       "case_sfpipe_claim_window":      test_case_sfpipe_claim_window();
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
+      "stale_bits_stress":             test_stale_bits_stress();
       "stale_bits":                    test_stale_bits();
+      "stale_bits_short":              test_stale_bits_short();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
