@@ -311,6 +311,25 @@ Plusarg                  Effect
 ``+mem_latency=N``       fixes the memory latency at N cycles
 =======================  =====================================================================
 
+3.4 Containment, interrupts and parallel data
+---------------------------------------------
+
+The tests below check that a faulty memory stays contained, that the
+interrupt follows its causes, and that read data can leave for several
+clusters in one cycle.
+
+==========================  ===========================================================  ==============
+Test                        Stimulus and check                                           Section
+==========================  ===========================================================  ==============
+``memory_errors``           RRESP SLVERR on a read gives error 9 and removes the         8.3, 9.2, 13
+                            reader's bit. A CleanShared behind a write-back whose
+                            BRESP is SLVERR gets error 9. Both are logged, and
+                            ``hn_soc_irq`` follows ``IRQ_STATUS`` and its enables.
+``memory_error_line``       word 1 of the memory read error entry holds the line         13.1
+``dat_all_clusters``        every cluster reads a neighbour's dirty line, or a line      6.3
+                            from memory, in the same cycle
+==========================  ===========================================================  ==============
+
 4 Cover points
 ==============
 

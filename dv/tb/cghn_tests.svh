@@ -1547,6 +1547,7 @@
   endtask
 
   `include "cghn_tests_stale.svh"
+  `include "cghn_tests_contain.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1584,6 +1585,9 @@
       "stale_bits_stress":             test_stale_bits_stress();
       "stale_bits":                    test_stale_bits();
       "stale_bits_short":              test_stale_bits_short();
+      "memory_errors":                 test_memory_errors();
+      "memory_error_line":             test_memory_error_line();
+      "dat_all_clusters":              test_dat_all_clusters();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -1,0 +1,204 @@
+// ============================================================================
+// cghn_tests_contain.svh : error containment, interrupts and parallel data
+// ============================================================================
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Pops every syndrome entry and returns them, word 0 then word 1
+  task automatic drain_syndromes(output logic [31:0] words[$]);
+    logic [31:0] status;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    words.delete();
+    for (int i = 0; i < SYND_FIFO_DEPTH; i++) begin
+      reg_read(REG_STATUS, status);
+      if (!status[STATUS_SYND_VALID]) break;
+      reg_read(REG_SYND0, word0);
+      reg_read(REG_SYND1, word1);
+      reg_write(REG_SYND_POP, 32'h0);
+      $display("SYNDROME source %0d error %0d cluster %0d ident %h line %h", word0[31:28],
+               word0[27:24], word0[23:20], word0[19:8], word1);
+      words.push_back(word0);
+      words.push_back(word1);
+    end
+  endtask
+
+  // An entry of this source, error and line is among the words. A negative
+  // cluster is not compared.
+  function automatic void expect_logged(logic [31:0] words[$], synd_src_e source, err_e err,
+                                        int cluster, line_key_t line, bit match_line = 1'b1);
+    for (int i = 0; i + 1 < words.size(); i += 2) begin
+      if (words[i][31:28] == source && words[i][27:24] == err &&
+          (cluster < 0 || words[i][23:20] == cluster) &&
+          (!match_line || words[i+1] == 32'(line))) begin
+        return;
+      end
+    end
+    fail($sformatf("no syndrome of source %0d error %0d cluster %0d line %h", source, err,
+                   cluster, line));
+  endfunction
+
+  // The interrupt output after the register has had a cycle to follow
+  task automatic expect_irq(bit level, string what);
+    cycles(2);
+    if (hn_soc_irq !== level) fail($sformatf("hn_soc_irq is %b %s", hn_soc_irq, what));
+  endtask
+
+  // ==========================================================================
+  // Memory errors and the interrupt
+  // ==========================================================================
+
+  // A read that meets RRESP SLVERR gets error 9 and leaves the requester out
+  // of the entry. A CleanShared behind a write-back whose BRESP is SLVERR
+  // gets error 9. Both are logged, and the enabled causes raise the
+  // interrupt until software clears them.
+  task automatic test_memory_errors();
+    line_key_t   read_line;
+    line_key_t   write_line;
+    int          ticket;
+    int          reader;
+    int          writer;
+    int          cleaner;
+    logic [31:0] irq_status;
+    logic [31:0] words[$];
+    need_clusters(3);
+    reader     = 0;
+    writer     = 1;
+    cleaner    = 2;
+    read_line  = line_at(200, 0);
+    write_line = line_at(201, 0);
+    make_pool(1, 4);
+    join_clusters(CL_ALL);
+    expect_irq(1'b0, "before any cause");
+    reg_write(REG_IRQ_ENABLE, 32'h7);
+    expect_irq(1'b0, "with every cause enabled and none set");
+
+    // Read error
+    u_mem.rresp_error_pct = 100;
+    ticket = cl[reader].read_shared(read_line);
+    wait_done(reader, ticket);
+    u_mem.rresp_error_pct = 0;
+    expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_MEMORY);
+    expect_state(reader, read_line, CL_I);
+    expect_irq(1'b1, "after a memory read error was logged");
+    reg_read(REG_IRQ_STATUS, irq_status);
+    if (irq_status != 32'h2) fail($sformatf("IRQ_STATUS %h after a read error", irq_status));
+    reg_write(REG_IRQ_STATUS, 32'h2);
+    expect_irq(1'b0, "after IRQ_STATUS was cleared");
+
+    // The requester's bit is gone, so a new reader gets the line unique
+    do_request(cleaner, REQ_READ_SHARED, read_line, END_DATA, GRANT_UC);
+    expect_not_snooped(reader, read_line);
+
+    // Write error seen by maintenance that follows the write-back
+    do_request(writer, REQ_READ_UNIQUE, write_line, END_DATA, GRANT_UC, 1'b1);
+    u_mem.latency_min     = 150;
+    u_mem.latency_max     = 150;
+    u_mem.bresp_error_pct = 100;
+    ticket = cl[writer].write_back(write_line);
+    wait_done(writer, ticket);
+    expect_result(writer, ticket, END_GRANT);
+    ticket = cl[cleaner].request(REQ_CLEAN_SHARED, write_line);
+    wait_done(cleaner, ticket);
+    expect_result(cleaner, ticket, END_ERROR, GRANT_I, ERR_MEMORY);
+    wait_quiet();
+    u_mem.bresp_error_pct = 0;
+    u_mem.latency_min     = 2;
+    u_mem.latency_max     = 20;
+    expect_irq(1'b1, "after a memory write error");
+    reg_read(REG_IRQ_STATUS, irq_status);
+    if (!irq_status[2]) fail($sformatf("IRQ_STATUS %h after a write error", irq_status));
+
+    drain_syndromes(words);
+    expect_logged(words, SYN_MEM_READ, ERR_MEMORY, reader, read_line, 1'b0);
+    expect_logged(words, SYN_MEM_WRITE, ERR_MEMORY, -1, write_line);
+    reg_write(REG_IRQ_STATUS, 32'h7);
+    expect_irq(1'b0, "after every cause was cleared");
+    reg_read(REG_IRQ_STATUS, irq_status);
+    if (irq_status != 32'h0) fail($sformatf("IRQ_STATUS %h after the clear", irq_status));
+
+    // The line reads from memory again once maintenance has cleared it
+    do_request(cleaner, REQ_MAKE_INVALID, write_line, END_COMP);
+    do_request(reader, REQ_READ_SHARED, write_line, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
+
+  // Word 1 of a memory read error entry holds the line number
+  task automatic test_memory_error_line();
+    line_key_t   read_line;
+    int          ticket;
+    logic [31:0] words[$];
+    read_line = line_at(202, 0);
+    join_clusters(CL_ALL);
+    u_mem.rresp_error_pct = 100;
+    ticket = cl[0].read_shared(read_line);
+    wait_done(0, ticket);
+    u_mem.rresp_error_pct = 0;
+    expect_result(0, ticket, END_ERROR, GRANT_I, ERR_MEMORY);
+    drain_syndromes(words);
+    expect_logged(words, SYN_MEM_READ, ERR_MEMORY, 0, read_line);
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Parallel read data
+  // ==========================================================================
+
+  int dat_parallel_max = 0;
+
+  always @(posedge clk) begin
+    if ($countones(hn_cl_dat_valid) > dat_parallel_max) begin
+      dat_parallel_max = $countones(hn_cl_dat_valid);
+    end
+  end
+
+  // Every cluster owns a line dirty, and in one cycle each cluster reads
+  // its neighbour's line, so snoop data comes in on every WDAT channel at
+  // once and leaves on as many DAT channels. Each round uses new lines.
+  task automatic test_dat_all_clusters();
+    int        tickets[N_CLUSTERS];
+    line_key_t lines  [N_CLUSTERS];
+    need_clusters(3);
+    make_pool(1, 4);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].snoop_delay_min = 0;
+      cl[c].snoop_delay_max = 0;
+      cl[c].cache_lines     = 64;
+    end
+    join_clusters(CL_ALL);
+    for (int round = 0; round < 8; round++) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        lines[c] = line_at(300 + round * N_CLUSTERS + c, 0);
+        do_request(c, REQ_READ_UNIQUE, lines[c], END_DATA, GRANT_UC, 1'b1);
+      end
+      cycles(round % 4);
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        tickets[c] = cl[(c+1)%N_CLUSTERS].read_shared(lines[c]);
+      end
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        wait_done((c + 1) % N_CLUSTERS, tickets[c]);
+        expect_result((c + 1) % N_CLUSTERS, tickets[c], END_DATA, GRANT_SC);
+        expect_state(c, lines[c], CL_O);
+      end
+    end
+
+    // Reads from memory for every cluster in one cycle
+    for (int round = 0; round < 8; round++) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        lines[c]   = line_at(600 + round * N_CLUSTERS + c, 0);
+        tickets[c] = cl[c].read_shared(lines[c]);
+      end
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        wait_done(c, tickets[c]);
+        expect_result(c, tickets[c], END_DATA, GRANT_UC);
+      end
+    end
+    $display("DAT parallel cycles with more than two clusters %0d, most clusters in one cycle %0d",
+             cover_prop_count[CP_DAT_ALL_CLUSTERS], dat_parallel_max);
+    wait_quiet();
+    pass();
+  endtask
