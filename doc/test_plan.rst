@@ -314,8 +314,8 @@ Plusarg                  Effect
 3.4 Containment, interrupts and parallel data
 ---------------------------------------------
 
-The tests below check that a faulty memory stays contained, that the
-interrupt follows its causes, and that read data can leave for several
+The tests below check that a faulty cluster or memory stays contained, that
+the interrupt follows its causes, and that read data can leave for several
 clusters in one cycle.
 
 ==========================  ===========================================================  ==============
@@ -328,7 +328,15 @@ Test                        Stimulus and check                                  
 ``memory_error_line``       word 1 of the memory read error entry holds the line         13.1
 ``dat_all_clusters``        every cluster reads a neighbour's dirty line, or a line      6.3
                             from memory, in the same cycle
+``owner_invalid_wb``        the owner of an OW line sends write-back data marked         6.4, 8.3
+                            invalid: no memory write, a bad write data entry with
+                            error 8, no fence, error 8 for later reads until
+                            MakeInvalid. From the owner of a UQ line the data is only
+                            dropped.
 ==========================  ===========================================================  ==============
+
+The cluster model knob ``wb_data_invalid`` marks write-back data invalid while
+the line is still held dirty.
 
 4 Cover points
 ==============

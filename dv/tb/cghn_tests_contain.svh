@@ -202,3 +202,84 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Invalid write-back data from the owner
+  // ==========================================================================
+
+  // The owner of an OW line sends its write-back data marked invalid. The
+  // data is dropped and logged, and the line is poisoned until MakeInvalid.
+  // The same data from the owner of a UQ line is only dropped.
+  task automatic test_owner_invalid_wb();
+    line_key_t   line;
+    line_key_t   uq_line;
+    int          owner;
+    int          sharer;
+    int          other;
+    int          ticket;
+    int          writes;
+    int          state;
+    logic [31:0] words[$];
+    logic [31:0] irq_status;
+    owner   = role(0);
+    sharer  = role(1);
+    other   = role(2);
+    line    = line_at(210, 0);
+    uq_line = line_at(211, 0);
+    make_pool(1, 4);
+    join_clusters(CL_ALL);
+
+    // OW of the owner, with one sharer
+    do_request(owner, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    do_request(sharer, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    expect_state(owner, line, CL_O);
+    expect_snooped(owner, line, SNP_SHARED);
+
+    // Write-back with its data marked invalid
+    writes = u_mem.write_count;
+    cl[owner].wb_data_invalid = 1'b1;
+    ticket = cl[owner].write_back(line);
+    wait_done(owner, ticket);
+    expect_result(owner, ticket, END_GRANT);
+    rm.poison_dirty[line] = 1'b1;
+    wait_quiet();
+    cl[owner].wb_data_invalid = 1'b0;
+    if (u_mem.write_count != writes) fail("memory written from invalid write-back data");
+    if (rm.mem_read(line) !== initial_data(line)) fail("memory changed by invalid write-back data");
+    drain_syndromes(words);
+    expect_logged(words, SYN_BAD_WDAT, ERR_POISON, owner, line, 1'b0);
+    if (!no_source(words, SYN_FENCE)) fail("owner fenced for invalid write-back data");
+    reg_read(REG_IRQ_STATUS, irq_status);
+    if (irq_status[0]) fail("fence interrupt status set for invalid write-back data");
+    read_coh_state(owner, state);
+    if (state != COH_FIELD_JOINED || cl[owner].fences != 0) fail("owner left coherency");
+
+    // The line is poisoned, and the sharer keeps its copy
+    ticket = cl[other].read_shared(line);
+    wait_done(other, ticket);
+    expect_result(other, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    drain_syndromes(words);
+    expect_logged(words, SYN_POISON, ERR_POISON, other, line);
+    if (other != sharer) expect_state(sharer, line, CL_S);
+
+    // MakeInvalid clears the poison and removes the sharer's copy
+    do_request(other, REQ_MAKE_INVALID, line, END_COMP);
+    expect_state(sharer, line, CL_I);
+    do_request(other, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+
+    // From the owner of a UQ line the data is dropped and nothing is logged
+    do_request(owner, REQ_READ_UNIQUE, uq_line, END_DATA, GRANT_UC, 1'b1);
+    writes = u_mem.write_count;
+    cl[owner].wb_data_invalid = 1'b1;
+    ticket = cl[owner].write_back(uq_line);
+    wait_done(owner, ticket);
+    expect_result(owner, ticket, END_GRANT);
+    wait_quiet();
+    cl[owner].wb_data_invalid = 1'b0;
+    if (u_mem.write_count != writes) fail("memory written from invalid write-back data");
+    drain_syndromes(words);
+    if (words.size() != 0) fail("invalid write-back data of a UQ owner was logged");
+    do_request(sharer, REQ_READ_SHARED, uq_line, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
