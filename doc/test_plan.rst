@@ -316,7 +316,9 @@ Plusarg                  Effect
 
 The tests below check that a faulty cluster or memory stays contained, that
 the interrupt follows its causes, and that read data can leave for several
-clusters in one cycle.
+clusters in one cycle. The snoop wait test reads the request handshakes of
+the snoop engine by hierarchical reference, because a snoop starts inside the
+block and its bound is counted from there.
 
 ==========================  ===========================================================  ==============
 Test                        Stimulus and check                                           Section
@@ -333,10 +335,17 @@ Test                        Stimulus and check                                  
                             error 8, no fence, error 8 for later reads until
                             MakeInvalid. From the owner of a UQ line the data is only
                             dropped.
+``snoop_wait``              the last cluster keeps its SNP credits back for 100 to 400   7.4
+                            cycles at a time while every cluster runs random traffic
+                            with the scrubber on. Every snoop to another cluster must
+                            leave within 4 cycles plus the SNP flits to that cluster
+                            and the cycles without its SNP credit in between, and the
+                            last cluster is never fenced.
 ==========================  ===========================================================  ==============
 
-The cluster model knob ``wb_data_invalid`` marks write-back data invalid while
-the line is still held dirty.
+The cluster model has two knobs for these tests: ``wb_data_invalid`` marks
+write-back data invalid while the line is still held dirty, and
+``snp_credits_held`` keeps SNP credits back without touching RSP and DAT.
 
 4 Cover points
 ==============

@@ -1589,6 +1589,7 @@
       "memory_error_line":             test_memory_error_line();
       "dat_all_clusters":              test_dat_all_clusters();
       "owner_invalid_wb":              test_owner_invalid_wb();
+      "snoop_wait":                    test_snoop_wait();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

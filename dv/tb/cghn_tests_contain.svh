@@ -283,3 +283,158 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Snoop wait of healthy clusters
+  // ==========================================================================
+
+  // A snoop to cluster H starts when the snoop engine takes its request and
+  // ends with the SNP flit of that snoop ID to H. Its wait may not exceed
+  // SNOOP_WAIT_BASE plus the SNP flits to H and the cycles in which the home
+  // holds no SNP credit of H, both counted strictly inside the wait.
+  localparam int SNOOP_WAIT_BASE = 4;
+
+  typedef struct {
+    trk_t   trk_idx;
+    way_t   way;
+    bit     query;
+    longint start;
+    int     flits;
+    int     no_credit;
+  } snoop_wait_t;
+
+  bit          snoop_wait_on = 1'b0;
+  cl_vec_t     snoop_wait_healthy;
+  snoop_wait_t snoop_waits      [N_CLUSTERS][$];
+  longint      snp_credits_in   [N_CLUSTERS];
+  longint      snp_flits_out    [N_CLUSTERS];
+  cl_vec_t     snoop_ack_before;
+  longint      snoop_wait_count = 0;
+  int          snoop_wait_max   = 0;
+  int          snoop_wait_slack = 1 << 30;
+  int          snoop_wait_late  = 0;
+
+  function automatic void snoop_wait_start(snp_req_t request);
+    for (int h = 0; h < N_CLUSTERS; h++) begin
+      if (snoop_wait_healthy[h] && request.targets[h]) begin
+        snoop_waits[h].push_back('{trk_idx: request.trk_idx, way: request.way,
+                                   query: request.op == SNP_QUERY, start: cycle, flits: 0,
+                                   no_credit: 0});
+      end
+    end
+  endfunction
+
+  function automatic void snoop_wait_step();
+    for (int h = 0; h < N_CLUSTERS; h++) begin
+      bit        sent;
+      bit        no_credit;
+      snp_flit_t flit;
+
+      // The home's count of SNP credits restarts whenever the cluster joins
+      if (hn_cl_coh_ack[h] !== 1'b1 || !snoop_ack_before[h]) begin
+        snp_credits_in[h] = 0;
+        snp_flits_out[h]  = 0;
+      end
+      sent = hn_cl_snp_valid[h] === 1'b1;
+      flit = hn_cl_snp_flit[h];
+      if (sent) snp_flits_out[h]++;
+      no_credit = snp_credits_in[h] - snp_flits_out[h] <= 0;
+
+      // The snoop that ends here
+      if (sent) begin
+        for (int i = 0; i < snoop_waits[h].size(); i++) begin
+          if (snoop_waits[h][i].trk_idx == flit.trk_idx &&
+              snoop_waits[h][i].query == (flit.op == SNP_QUERY) &&
+              (!snoop_waits[h][i].query || snoop_waits[h][i].way == flit.way)) begin
+            int wait_cycles;
+            int slack;
+            wait_cycles = int'(cycle - snoop_waits[h][i].start);
+            slack = SNOOP_WAIT_BASE + snoop_waits[h][i].flits + snoop_waits[h][i].no_credit -
+                wait_cycles;
+            snoop_wait_count++;
+            if (wait_cycles > snoop_wait_max) snoop_wait_max = wait_cycles;
+            if (slack < snoop_wait_slack) snoop_wait_slack = slack;
+            if (slack < 0) begin
+              snoop_wait_late++;
+              $display("[%0d] SNOOP_WAIT cluster %0d trk %0d waited %0d, flits %0d no credit %0d",
+                       cycle, h, flit.trk_idx, wait_cycles, snoop_waits[h][i].flits,
+                       snoop_waits[h][i].no_credit);
+            end
+            snoop_waits[h].delete(i);
+            break;
+          end
+        end
+      end
+
+      // Terms of the snoops still waiting
+      for (int i = 0; i < snoop_waits[h].size(); i++) begin
+        if (snoop_waits[h][i].start < cycle) begin
+          snoop_waits[h][i].flits     += int'(sent);
+          snoop_waits[h][i].no_credit += int'(no_credit);
+        end
+      end
+      if (cl_hn_snp_credit[h] === 1'b1) snp_credits_in[h]++;
+    end
+    snoop_ack_before = hn_cl_coh_ack;
+
+    // Snoops that the engine takes in this cycle
+    if (u_dut.u_snoop.trk_snp_req_valid === 1'b1 &&
+        u_dut.u_snoop.snp_trk_req_ready === 1'b1) begin
+      snoop_wait_start(u_dut.u_snoop.trk_snp_req);
+    end
+    if (u_dut.u_snoop.scr_snp_req_valid === 1'b1 &&
+        u_dut.u_snoop.snp_scr_req_ready === 1'b1) begin
+      snoop_wait_start(u_dut.u_snoop.scr_snp_req);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (snoop_wait_on) snoop_wait_step();
+  end
+
+  // The last cluster keeps its SNP credits back for stretches shorter than
+  // the timeout while every cluster runs random traffic on one pool with the
+  // scrubber on. The waits of snoops to the other clusters are checked.
+  task automatic test_snoop_wait();
+    int withholder;
+    int stretches;
+    int pending;
+    withholder = last_cluster();
+    make_pool(8, 8);
+    reg_write(REG_SCRUB_INTERVAL, 32'd16);
+    reg_write(REG_CTRL, 32'h1);
+    join_clusters(CL_ALL);
+    snoop_wait_healthy = cl_vec_t'(all_but(withholder));
+    snoop_ack_before   = hn_cl_coh_ack;
+    foreach (snp_credits_in[h]) begin
+      snp_credits_in[h] = 0;
+      snp_flits_out[h]  = 0;
+    end
+    snoop_wait_on = 1'b1;
+    random_setup(1500);
+
+    // Stretches of 100 to 400 cycles, well below the 1,024-cycle timeout
+    stretches = 0;
+    while (!cl[withholder].idle()) begin
+      cl[withholder].snp_credits_held = 1'b1;
+      cycles($urandom_range(400, 100));
+      cl[withholder].snp_credits_held = 1'b0;
+      cycles($urandom_range(200, 50));
+      stretches++;
+    end
+    wait_idle(CL_ALL);
+    reg_write(REG_CTRL, 32'h0);
+    wait_quiet();
+    snoop_wait_on = 1'b0;
+    pending = 0;
+    foreach (snoop_waits[h]) pending += snoop_waits[h].size();
+    $display("SNOOP_WAIT max %0d cycles over %0d snoops, worst slack %0d", snoop_wait_max,
+             snoop_wait_count, snoop_wait_slack);
+    $display("SNOOP_WAIT stretches %0d snoops never sent %0d", stretches, pending);
+    if (cl[withholder].fences != 0) fail("the cluster that kept its SNP credits back was fenced");
+    if (snoop_wait_count == 0) fail("no snoop to a healthy cluster was measured");
+    if (snoop_wait_late != 0) begin
+      fail($sformatf("%0d snoops to healthy clusters waited past the bound", snoop_wait_late));
+    end
+    pass();
+  endtask
