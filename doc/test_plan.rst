@@ -341,6 +341,15 @@ Test                        Stimulus and check                                  
                             leave within 4 cycles plus the SNP flits to that cluster
                             and the cycles without its SNP credit in between, and the
                             last cluster is never fenced.
+``case_poison_full_set``    a miss in a set whose ways are all poisoned moves the        8.3, 9.4, 13
+                            lowest poisoned way into the lost-line table and is
+                            served. The moved line answers error 8 until MakeInvalid.
+``lost_table_full``         sixteen moves fill the table, the next miss gets error 10    8.3, 9.2, 13
+                            with a set-full entry naming the set, and a register
+                            clear makes room for one more move
+``lost_readout``            software reads out and clears the table with the scrubber    9.4, 13
+                            on until it is empty and the filter holds no poison. Every
+                            line that the fenced cluster owned is seen once.
 ==========================  ===========================================================  ==============
 
 The cluster model has two knobs for these tests: ``wb_data_invalid`` marks

@@ -1108,36 +1108,6 @@
     pass();
   endtask
 
-  // Every way of a set poisoned: a new line of the set gets error 10
-  task automatic test_case_poison_full_set();
-    line_key_t new_line;
-    int        ticket;
-    int        fenced;
-    need_clusters(3);
-    fenced = last_cluster();
-    pool.delete();
-    for (int tag = 0; tag < SF_WAYS; tag++) pool.push_back(line_at(91, tag));
-    new_line = line_at(91, SF_WAYS + 3);
-    reg_write(REG_TIMEOUT, 32'd256);
-    join_clusters(CL_ALL);
-    cl[fenced].cache_lines = 2 * SF_WAYS;
-    foreach (pool[i]) do_request(fenced, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
-    cl[fenced].silent = 1'b1;
-    ticket = cl[1].read_shared(pool[0]);
-    wait_done(1, ticket);
-    expect_result(1, ticket, END_ERROR, GRANT_I, ERR_POISON);
-    wait_fenced(fenced);
-    wait_walk_done();
-    check_syndromes();
-    ticket = cl[1].read_shared(new_line);
-    wait_done(1, ticket);
-    expect_result(1, ticket, END_ERROR, GRANT_I, ERR_SET_FULL);
-    do_request(2, REQ_MAKE_INVALID, pool[3], END_COMP);
-    do_request(1, REQ_READ_SHARED, new_line, END_DATA, GRANT_UC);
-    wait_quiet();
-    pass();
-  endtask
-
   // The requester is fenced between its shared grant and CompAck
   task automatic test_case_fence_shared_requester(bit dirty);
     line_key_t line;
@@ -1590,6 +1560,8 @@
       "dat_all_clusters":              test_dat_all_clusters();
       "owner_invalid_wb":              test_owner_invalid_wb();
       "snoop_wait":                    test_snoop_wait();
+      "lost_table_full":               test_lost_table_full();
+      "lost_readout":                  test_lost_readout();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -438,3 +438,274 @@
     end
     pass();
   endtask
+
+  // ==========================================================================
+  // Lost-line table
+  // ==========================================================================
+
+  localparam logic [11:0] REG_LOST_STATUS = 12'h060;
+  localparam logic [11:0] REG_LOST_SELECT = 12'h064;
+  localparam logic [11:0] REG_LOST_INFO   = 12'h068;
+  localparam logic [11:0] REG_LOST_LINE   = 12'h06c;
+  localparam logic [11:0] REG_LOST_CLEAR  = 12'h070;
+  localparam int          LOST_ENTRIES    = 16;
+
+  // Compares LOST_STATUS. A negative value is not compared.
+  task automatic expect_lost_status(int count, int full, int filter);
+    logic [31:0] word;
+    reg_read(REG_LOST_STATUS, word);
+    if ((count >= 0 && word[5:0] != count) || (full >= 0 && word[8] != full[0]) ||
+        (filter >= 0 && word[9] != filter[0]) || word[21:16] != LOST_ENTRIES) begin
+      fail($sformatf("LOST_STATUS %h, expected count %0d full %0d filter %0d entries %0d", word,
+                     count, full, filter, LOST_ENTRIES));
+    end
+  endtask
+
+  task automatic read_lost_entry(int index, output bit valid, output int cluster,
+                                 output line_key_t line);
+    logic [31:0] info;
+    logic [31:0] word;
+    reg_write(REG_LOST_SELECT, 32'(index));
+    reg_read(REG_LOST_INFO, info);
+    reg_read(REG_LOST_LINE, word);
+    valid   = info[0];
+    cluster = int'(info[7:4]);
+    line    = line_key_t'(word);
+    if (!valid && (info != 32'h0 || word != 32'h0)) begin
+      fail($sformatf("lost entry %0d invalid but reads %h %h", index, info, word));
+    end
+  endtask
+
+  // Software gives the line up, so memory holds its value from now on
+  task automatic lost_clear(line_key_t line);
+    reg_write(REG_LOST_CLEAR, 32'(line));
+    rm.make_invalid_done(line);
+  endtask
+
+  // The fenced cluster owns the lines dirty, goes silent and is fenced when
+  // the reader's request for the first line times out.
+  task automatic fence_owner_of(line_key_t lines[$], int fenced, int reader);
+    int ticket;
+    reg_write(REG_TIMEOUT, 32'd256);
+    cl[fenced].cache_lines = lines.size() + 8;
+    foreach (lines[i]) do_request(fenced, REQ_READ_UNIQUE, lines[i], END_DATA, GRANT_UC, 1'b1);
+    cl[fenced].silent = 1'b1;
+    ticket = cl[reader].read_shared(lines[0]);
+    wait_done(reader, ticket);
+    expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(fenced);
+    wait_walk_done();
+  endtask
+
+  function automatic bit no_source(logic [31:0] words[$], synd_src_e source);
+    for (int i = 0; i < words.size(); i += 2) if (words[i][31:28] == source) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Every way of a set poisoned: a miss in the set moves the lowest poisoned
+  // way into the table and is served. The moved line stays poisoned until
+  // MakeInvalid or a register clear.
+  task automatic test_case_poison_full_set();
+    line_key_t   new_line;
+    line_key_t   moved;
+    line_key_t   lines[$];
+    logic [31:0] words[$];
+    bit          valid;
+    bit          found;
+    int          owner;
+    int          ticket;
+    int          fenced;
+    int          reader;
+    fenced = last_cluster();
+    reader = survivor(0);
+    for (int tag = 0; tag < SF_WAYS; tag++) lines.push_back(line_at(91, tag));
+    new_line = line_at(91, SF_WAYS + 3);
+    join_clusters(CL_ALL);
+    fence_owner_of(lines, fenced, reader);
+    drain_syndromes(words);
+    expect_lost_status(0, 0, 1);
+
+    // The miss takes a way and one poisoned line moves
+    do_request(reader, REQ_READ_SHARED, new_line, END_DATA, GRANT_UC);
+    expect_lost_status(1, 0, 1);
+    read_lost_entry(0, valid, owner, moved);
+    found = 1'b0;
+    foreach (lines[i]) if (lines[i] == moved) found = 1'b1;
+    if (!valid || owner != fenced || !found) begin
+      fail($sformatf("lost entry 0 valid %0d cluster %0d line %h, expected a line of set 91 of %0d",
+                     valid, owner, moved, fenced));
+    end
+    read_lost_entry(1, valid, owner, moved);
+    if (valid) fail("lost entry 1 valid after one move");
+    read_lost_entry(0, valid, owner, moved);
+    drain_syndromes(words);
+    if (!no_source(words, SYN_SET_FULL)) fail("set-full syndrome for a miss that was served");
+
+    // The moved line answers error 8 and is logged
+    ticket = cl[reader].read_shared(moved);
+    wait_done(reader, ticket);
+    expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    drain_syndromes(words);
+    expect_logged(words, SYN_POISON, ERR_POISON, reader, moved);
+
+    // A line still poisoned in the filter clears by MakeInvalid as before
+    foreach (lines[i]) begin
+      if (lines[i] != moved) begin
+        do_request(reader, REQ_MAKE_INVALID, lines[i], END_COMP);
+        break;
+      end
+    end
+
+    // MakeInvalid of the moved line empties the table and the line reads
+    // from memory again
+    do_request(reader, REQ_MAKE_INVALID, moved, END_COMP);
+    expect_lost_status(0, 0, -1);
+    do_request(reader, REQ_READ_SHARED, moved, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
+
+  // Seventeen sets of lines owned by a fenced cluster. Sixteen misses fill
+  // the table, the seventeenth gets error 10, and a register clear makes
+  // room again.
+  task automatic test_lost_table_full();
+    line_key_t   lines[$];
+    line_key_t   misses[$];
+    line_key_t   lost_line;
+    logic [31:0] words[$];
+    bit          valid;
+    bit          found;
+    int          owner;
+    int          ticket;
+    int          fenced;
+    int          reader;
+    int          full_set;
+    fenced = last_cluster();
+    reader = survivor(0);
+    for (int s = 0; s <= LOST_ENTRIES; s++) begin
+      for (int tag = 0; tag < SF_WAYS; tag++) lines.push_back(line_at(100 + 3 * s, tag));
+      misses.push_back(line_at(100 + 3 * s, SF_WAYS + 1));
+    end
+    full_set = 100 + 3 * LOST_ENTRIES;
+    join_clusters(CL_ALL);
+    fence_owner_of(lines, fenced, reader);
+    drain_syndromes(words);
+
+    // One move a set until the table is full
+    for (int s = 0; s < LOST_ENTRIES; s++) begin
+      do_request(reader, REQ_READ_SHARED, misses[s], END_DATA, GRANT_UC);
+      expect_lost_status(s + 1, s + 1 == LOST_ENTRIES, 1);
+    end
+    drain_syndromes(words);
+    if (!no_source(words, SYN_SET_FULL)) fail("set-full syndrome while the table had room");
+
+    // Full table: error 10, logged with the set, and nothing changes
+    ticket = cl[reader].read_shared(misses[LOST_ENTRIES]);
+    wait_done(reader, ticket);
+    expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_SET_FULL);
+    expect_lost_status(LOST_ENTRIES, 1, 1);
+    drain_syndromes(words);
+    found = 1'b0;
+    for (int i = 0; i + 1 < words.size(); i += 2) begin
+      if (words[i][31:28] == SYN_SET_FULL && words[i][27:24] == ERR_SET_FULL &&
+          words[i][23:20] == reader && words[i][19:8] == full_set) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) fail($sformatf("no set-full syndrome naming set %0d", full_set));
+
+    // A register clear makes room for one more move
+    read_lost_entry(3, valid, owner, lost_line);
+    if (!valid || owner != fenced) fail("lost entry 3 not valid after the table filled");
+    lost_clear(lost_line);
+    expect_lost_status(LOST_ENTRIES - 1, 0, 1);
+    read_lost_entry(3, valid, owner, lost_line);
+    if (valid) fail("lost entry 3 still valid after its line was cleared");
+    do_request(reader, REQ_READ_SHARED, misses[LOST_ENTRIES], END_DATA, GRANT_UC);
+    expect_lost_status(LOST_ENTRIES, 1, 1);
+    read_lost_entry(3, valid, owner, lost_line);
+    if (!valid || owner != fenced) fail("the lowest free entry was not taken by the move");
+    wait_quiet();
+    pass();
+  endtask
+
+  // After a fence, software runs the scrubber and reads out and clears the
+  // table until it is empty and the filter holds no poison. Every line the
+  // fenced cluster owned must be seen once, and each reads from memory after
+  // its clear.
+  task automatic test_lost_readout();
+    line_key_t   dirty[$];
+    line_key_t   clean[$];
+    line_key_t   shared[$];
+    line_key_t   owned[$];
+    line_key_t   line;
+    logic [31:0] words[$];
+    logic [31:0] status;
+    bit          seen[line_key_t];
+    bit          valid;
+    int          owner;
+    int          ticket;
+    int          fenced;
+    int          reader;
+    int          passes;
+    fenced = last_cluster();
+    reader = survivor(0);
+    for (int i = 0; i < 12; i++) dirty.push_back(line_at(20 + 5 * i, 2));
+    for (int i = 0; i < 4; i++) clean.push_back(line_at(90 + 5 * i, 2));
+    for (int i = 0; i < 4; i++) shared.push_back(line_at(120 + 5 * i, 2));
+    join_clusters(CL_ALL);
+    reg_write(REG_TIMEOUT, 32'd256);
+    cl[fenced].cache_lines = 32;
+    cl[reader].cache_lines = 32;
+    foreach (dirty[i]) do_request(fenced, REQ_READ_UNIQUE, dirty[i], END_DATA, GRANT_UC, 1'b1);
+    foreach (clean[i]) do_request(fenced, REQ_READ_SHARED, clean[i], END_DATA, GRANT_UC);
+    foreach (shared[i]) begin
+      do_request(fenced, REQ_READ_UNIQUE, shared[i], END_DATA, GRANT_UC, 1'b1);
+      do_request(reader, REQ_READ_SHARED, shared[i], END_DATA, GRANT_SC);
+    end
+    owned = {dirty, clean, shared};
+
+    // The fence
+    cl[fenced].silent = 1'b1;
+    ticket = cl[reader].read_shared(dirty[0]);
+    wait_done(reader, ticket);
+    expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(fenced);
+    drain_syndromes(words);
+
+    // Software loop
+    reg_write(REG_SCRUB_INTERVAL, 32'd1);
+    reg_write(REG_CTRL, 32'h1);
+    passes = 0;
+    forever begin
+      reg_read(REG_LOST_STATUS, status);
+      if (status[5:0] == 0 && !status[9]) break;
+      for (int index = 0; index < LOST_ENTRIES; index++) begin
+        read_lost_entry(index, valid, owner, line);
+        if (!valid) continue;
+        if (owner != fenced) fail($sformatf("lost line %h names cluster %0d", line, owner));
+        if (seen.exists(line)) fail($sformatf("lost line %h seen twice", line));
+        seen[line] = 1'b1;
+        lost_clear(line);
+      end
+      cycles(SF_SETS);
+      if (++passes > 40) fail($sformatf("lost-line table not empty after %0d passes", passes));
+    end
+    reg_write(REG_CTRL, 32'h0);
+    $display("LOST readout lines %0d of %0d after %0d passes", seen.size(), owned.size(), passes);
+    foreach (owned[i]) begin
+      if (!seen.exists(owned[i])) begin
+        fail($sformatf("owned line %h never reached the table", owned[i]));
+      end
+    end
+    if (seen.size() != owned.size()) fail("a line that the fenced cluster never owned was lost");
+
+    // Every cleared line reads from memory, and the sharers were invalidated
+    foreach (owned[i]) begin
+      expect_state(reader, owned[i], CL_I);
+      do_request(reader, REQ_READ_SHARED, owned[i], END_DATA, GRANT_UC);
+    end
+    drain_syndromes(words);
+    wait_quiet();
+    pass();
+  endtask
