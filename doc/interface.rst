@@ -16,10 +16,14 @@ the clusters that hold it, returns data and completions, and reads and writes
 memory through one 256-bit AXI4 master. It caches no data of its own. Four
 instances sit side by side, and the instance number comes from a strap.
 
-The snoop filter is inclusive of the cluster caches. Every line that a
-cluster holds has an entry with the cluster's presence bit set, but a bit may
-stay set after the cluster has silently dropped a clean line (a stale bit).
-A background scrubber and the snoop responses clear stale bits.
+The snoop filter holds tags, states and presence vectors but no line data,
+and it is independent of the system cache behind the AXI4 port, so it is
+called non-inclusive. Toward the cluster caches it is inclusive. It tracks
+every line that a cluster caches, and an entry that is replaced is
+back-invalidated in every cluster that holds it. Every line that
+a cluster holds has an entry with the cluster's presence bit set, but a bit
+may stay set after the cluster has silently dropped a clean line (a stale
+bit). A background scrubber and the snoop responses clear stale bits.
 
 The block has one clock, ``clk`` (333 MHz), and one active-low asynchronous
 reset, ``rst_n``. Everything in this document is synchronous to ``clk``.
@@ -346,10 +350,39 @@ it did not get.
 7.3 Snoop responses that the home refuses
 -----------------------------------------
 
-A response from a cluster the snoop did not target, a second response to
-one snoop, and a response whose state or data breaks the table of section 7.1
+A response from a cluster the snoop did not target, a response that arrives
+before the home has sent the snoop to that cluster, a second response to one
+snoop, and a response whose state or data breaks the table of section 7.1
 are logged in the syndrome log and dropped. The snoop stays outstanding and
 times out if no valid response follows.
+
+7.4 Snoop issue
+---------------
+
+Snoops are sent to each target on its own. A snoop to cluster H never waits
+for the credits, answers or fence of another cluster, so a cluster that
+holds back its SNP credits delays only its own snoops. Snoops to one cluster
+are sent in an order that the specification leaves free. Two snoops of one
+line are never outstanding together (section 11).
+
+The snoop wait of H is counted from the cycle t0 in which the home takes the
+snoop into its snoop engine (the handshake of ``trk_snp_req`` or
+``scr_snp_req`` at ``cghn_snoop``) to the cycle t1 in which
+``hn_cl_snp_valid[H]`` is high with that snoop's ID. While H stays joined
+and not fenced, the wait is bounded as follows::
+
+   t1 - t0 <= 4 + F + Z
+
+F is the number of SNP flits sent to H in cycles t0+1 to t1-1. Z is the
+number of cycles from t0+1 to t1-1 in which the home holds no SNP credit of
+H, which is the case in cycle t when the SNP credit pulses of H before cycle
+t, counted since H's join, equal the SNP flits sent to H up to and including
+cycle t. No term of the bound belongs to another cluster.
+
+Waits before t0 are not part of the snoop wait. A request waits for an
+earlier transaction of its line, and a request of a set waits for a scrub
+query of that set (section 11), so those waits can depend on the cluster
+that the earlier transaction or query snoops.
 
 8 Home protocol
 ===============
@@ -450,15 +483,30 @@ The following rules complete the table.
 8.4 Allocation and back-invalidation
 ------------------------------------
 
-A request that misses allocates a way. The victim is an invalid way, then a
-not recently used way in SC, then UQ, then OW, then any way in round-robin
-order. A way that a live transaction uses is never a victim, nor is a
-poisoned way. An SC victim is replaced at once and its holders get
-SnpCleanInvalid. A UQ or OW victim stays in its way until its holders have
-answered SnpCleanInvalid and any dirty data is on its way to memory. The
-request waits meanwhile. If the owner of such a victim is fenced before it
-answers, the victim stays in its way as poisoned, and the request takes
-another way.
+A request that misses allocates a way. Each way carries a touched flag,
+which is set by a request that hits or allocates the way and by the end of a
+transaction that changes the way. A scrub probe of the set that is sent
+clears the flags of every way of the set. A way that a live transaction uses
+is never a victim, nor is a poisoned way. The victim is taken from the first
+group in the table below that has such a way, and within a group the ways
+are taken in round-robin order.
+
+=====  ============================================================
+Group  Ways
+=====  ============================================================
+1      INV, or SC with no holder that is not fenced
+2      SC, not touched
+3      UQ, not touched
+4      OW, not touched
+5      SC, touched
+6      any other way
+=====  ============================================================
+
+An SC victim is replaced at once and its holders get SnpCleanInvalid. A UQ
+or OW victim stays in its way until its holders have answered
+SnpCleanInvalid and any dirty data is on its way to memory. The request
+waits meanwhile. If the owner of such a victim is fenced before it answers,
+the victim stays in its way as poisoned, and the request takes another way.
 
 The clusters see a back-invalidation as a SnpCleanInvalid for a line that
 nobody requested. The line stays locked until it ends, so a request for it
@@ -510,6 +558,12 @@ seven and eight eighths of the limit after the tick that follows its start,
 and at most 1,024 cycles after it starts at the reset value. A cluster that
 misses a wait is fenced.
 
+A snoop that waits for a SNP credit is a downstream-credit wait of its
+cluster, which restarts whenever the home holds a credit of that cluster.
+The wait for the answers of a snoop starts once the snoop has been sent to
+every target. A cluster that returns its credits and answers within the
+limit is therefore never fenced, however many snoops wait for it.
+
 9.4 Fencing
 -----------
 
@@ -559,18 +613,39 @@ so that requests of the old session have left the home's buffers. The cluster ma
 responses to snoops, CompAck and write data of transactions it started
 before.
 
-A block reset clears every state of the block. After reset the snoop filter
-walks every set to INV, which takes SF_SETS/4 cycles (512 at the default).
-No cluster gets ``coh_ack`` or a credit before the walk ends, so no cluster
-port accepts a transfer while the logic behind it is initializing. A cluster
-may have kept its cache through a reset of the block, so after reset every
-cluster is treated as fenced until its ``coh_req`` has been seen low. A
-cluster whose ``coh_req`` stayed high through the reset therefore gets no
-``coh_ack`` until it drops ``coh_req`` and joins again with an empty cache.
-The APB port works from the first cycle after reset, and the AXI master
-issues nothing until a cluster request needs it. Every AXI transfer
-outstanding at reset is abandoned, so the memory system must be reset with
-the block.
+A block reset clears every state of the block. ``rst_n`` is asserted
+asynchronously, and its release is synchronized to ``clk`` by two register
+stages, so the logic leaves reset two cycles after ``rst_n`` rises. The cycles
+below are counted from cycle 0, the first cycle in which ``rst_n`` is high,
+which ends at the first rising edge of ``clk`` that samples it high. From cycle
+2 the snoop filter walks every set to INV, which takes SF_SETS/4 cycles (512 at
+the default), and no cluster gets ``coh_ack`` or a credit before the walk ends.
+No port therefore accepts a transfer while the logic behind it is in reset or
+initializing.
+
+A cluster may have kept its cache through a reset of the block, so after reset
+every cluster is treated as fenced until its ``coh_req`` has been seen low in
+cycle 2 or later. A cluster whose ``coh_req`` stayed high through the reset
+therefore gets no ``coh_ack`` until it drops ``coh_req`` and joins again with
+an empty cache.
+
+The earliest transfer on each port after reset is given in the table below. The
+cluster figures hold for a cluster whose ``coh_req`` is low in cycle 2 and high
+by cycle SF_SETS/4 + 2.
+
+===============================  =====================  =========  ============================
+Event                            First cycle            Default    Note
+===============================  =====================  =========  ============================
+``hn_apb_pready`` high           2                      2          low in cycles 0 and 1
+First APB access phase to end    2                      2          setup phase in cycle 1
+``hn_cl_coh_ack`` high           SF_SETS/4 + 3          515
+First upstream credit pulse      SF_SETS/4 + 4          516        REQ, SRSP and WDAT together
+===============================  =====================  =========  ============================
+
+An APB transfer whose access phase starts before cycle 2 waits with
+``hn_apb_pready`` low until cycle 2. The AXI master issues nothing until a
+cluster request needs it. Every AXI transfer outstanding at reset is abandoned,
+so the memory system must be reset with the block.
 
 11 Ordering and collisions
 ==========================

@@ -1516,6 +1516,7 @@
     pass();
   endtask
 
+  `include "cghn_tests_hang.svh"
   `include "cghn_tests_stale.svh"
   `include "cghn_tests_contain.svh"
 
@@ -1554,6 +1555,7 @@
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
       "stale_bits_stress":             test_stale_bits_stress();
       "stale_bits":                    test_stale_bits();
+      "case_hang_inherited_way":       test_case_hang_inherited_way();
       "stale_bits_short":              test_stale_bits_short();
       "memory_errors":                 test_memory_errors();
       "memory_error_line":             test_memory_error_line();
