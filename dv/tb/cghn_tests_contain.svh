@@ -241,7 +241,7 @@
     ticket = cl[owner].write_back(line);
     wait_done(owner, ticket);
     expect_result(owner, ticket, END_GRANT);
-    rm.poison_dirty[line] = 1'b1;
+    rm.withheld_lost(line, 1'b1);
     wait_quiet();
     cl[owner].wb_data_invalid = 1'b0;
     if (u_mem.write_count != writes) fail("memory written from invalid write-back data");
@@ -479,7 +479,7 @@
   // Software gives the line up, so memory holds its value from now on
   task automatic lost_clear(line_key_t line);
     reg_write(REG_LOST_CLEAR, 32'(line));
-    rm.make_invalid_done(line);
+    rm.make_invalid_done(line, cycle);
   endtask
 
   // The fenced cluster owns the lines dirty, goes silent and is fenced when
