@@ -12,6 +12,8 @@
   localparam int STALE_SCRUB_CYCLES = 16;
   localparam int STALE_SAMPLE_GAP   = 1024;
 
+  localparam logic [11:0] REG_CNT_DEFERRED = 12'h054;
+
   // ==========================================================================
   // Measurement
   // ==========================================================================
@@ -38,6 +40,7 @@
     real         stale_pct;
     logic [31:0] probes;
     logic [31:0] clears;
+    logic [31:0] deferred;
     need_clusters(STALE_CLUSTERS);
 
     // Pool twice the combined capacity, every set equally
@@ -53,6 +56,7 @@
     join_clusters(CL_ALL);
     reg_write(REG_CNT_PROBES, 32'h0);
     reg_write(REG_CNT_CLEARS, 32'h0);
+    reg_write(REG_CNT_DEFERRED, 32'h0);
     start_cycle = cycle;
     for (int c = 0; c < STALE_CLUSTERS; c++) cl[c].start_random(32'hffff_ffff);
 
@@ -93,10 +97,12 @@
     stale_pct = 100.0 * real'(stale_sum) / real'(valid_sum);
     reg_read(REG_CNT_PROBES, probes);
     reg_read(REG_CNT_CLEARS, clears);
+    reg_read(REG_CNT_DEFERRED, deferred);
     $display("STALE_PCT %0.2f", stale_pct);
     $display("STALE %s stale_bits %0d held_bits %0d valid_entries %0d samples %0d", label,
              stale_sum, held_sum, valid_sum, samples);
-    $display("STALE probes %0d clears %0d cycles %0d", probes, clears, cycle - start_cycle);
+    $display("STALE probes %0d deferred %0d clears %0d cycles %0d", probes, deferred, clears,
+             cycle - start_cycle);
 
     for (int c = 0; c < N_CLUSTERS; c++) cl[c].ops_left = 0;
     wait_idle(CL_ALL);
