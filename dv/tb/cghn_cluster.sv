@@ -143,6 +143,12 @@ package cghn_cluster_pkg;
     int unsigned synd_room        = 6;
     bit          clear_poison_on;
 
+    // Write-back data marked invalid while the line is still held dirty
+    bit          wb_data_invalid;
+
+    // SNP credits kept back while set, the other channels unaffected
+    bit          snp_credits_held;
+
     // ========================================================================
     // Port values
     // ========================================================================
@@ -184,6 +190,7 @@ package cghn_cluster_pkg;
 
     cl_state_e   cache_state[line_key_t];
     line_data_t  cache_data [line_key_t];
+    line_key_t   cache_order[$];
     cl_state_e   wbb_state  [line_key_t];
     line_data_t  wbb_data   [line_key_t];
     bit          wbb_illegal[line_key_t];
@@ -292,6 +299,36 @@ package cghn_cluster_pkg;
 
     function int held_lines();
       return cache_state.size();
+    endfunction
+
+    // ========================================================================
+    // Cache contents
+    // ========================================================================
+
+    // Position of a line in cache_order, or of the first larger line
+    function int order_rank(line_key_t line);
+      int low;
+      int high;
+      low  = 0;
+      high = cache_order.size();
+      while (low < high) begin
+        int middle;
+        middle = (low + high) >> 1;
+        if (cache_order[middle] < line) low = middle + 1;
+        else high = middle;
+      end
+      return low;
+    endfunction
+
+    function void cache_set(line_key_t line, cl_state_e state);
+      if (!cache_state.exists(line)) cache_order.insert(order_rank(line), line);
+      cache_state[line] = state;
+    endfunction
+
+    function void cache_remove(line_key_t line);
+      if (cache_state.exists(line)) cache_order.delete(order_rank(line));
+      cache_state.delete(line);
+      cache_data.delete(line);
     endfunction
 
     // ========================================================================
@@ -415,8 +452,7 @@ package cghn_cluster_pkg;
             wbb_state[line] = cache_state[line];
             wbb_data[line]  = cache_data[line];
           end
-          cache_state.delete(line);
-          cache_data.delete(line);
+          cache_remove(line);
         end
         REQ_EVICT: begin
           if (state_of(line) inside {CL_M, CL_O}) begin
@@ -458,8 +494,8 @@ package cghn_cluster_pkg;
       end
       data = random_data();
       trace(line, $sformatf("cluster %0d stores %h", id, data[BEATS*DATA_W-1-:32]));
-      cache_state[line] = CL_M;
-      cache_data[line]  = data;
+      cache_set(line, CL_M);
+      cache_data[line] = data;
       rm.set_hold(id, line, CL_M);
       rm.store(id, line, data);
     endfunction
@@ -471,8 +507,7 @@ package cghn_cluster_pkg;
 
     function void drop(line_key_t line);
       trace(line, $sformatf("cluster %0d drops the line", id));
-      cache_state.delete(line);
-      cache_data.delete(line);
+      cache_remove(line);
       rm.set_hold(id, line, CL_I);
     endfunction
 
@@ -564,12 +599,25 @@ package cghn_cluster_pkg;
       endcase
     endfunction
 
+    // A random line that is neither busy nor kept, counted in key order.
+    // The few lines left out are skipped by rank, which avoids a walk over
+    // the whole cache for every miss of a full cache.
     function void evict_some();
-      line_key_t lines[$];
-      foreach (cache_state[line]) begin
-        if (!busy.exists(line) && !keep_lines.exists(line)) lines.push_back(line);
+      int skipped[$];
+      int count;
+      int pick;
+      foreach (busy[line]) begin
+        if (cache_state.exists(line) && !keep_lines.exists(line)) begin
+          skipped.push_back(order_rank(line));
+        end
       end
-      if (lines.size() != 0) evict_line(lines[$urandom_range(lines.size() - 1)]);
+      foreach (keep_lines[line]) if (cache_state.exists(line)) skipped.push_back(order_rank(line));
+      count = cache_order.size() - skipped.size();
+      if (count == 0) return;
+      pick = $urandom_range(count - 1);
+      skipped.sort();
+      foreach (skipped[i]) if (skipped[i] <= pick) pick++;
+      evict_line(cache_order[pick]);
     endfunction
 
     // ========================================================================
@@ -663,8 +711,8 @@ package cghn_cluster_pkg;
         GRANT_UC: state = CL_E;
         default:  state = CL_M;
       endcase
-      cache_state[line] = state;
-      cache_data[line]  = data;
+      cache_set(line, state);
+      cache_data[line] = data;
       rm.set_hold(id, line, state);
       if (state != CL_S) rm.check_sole(id, line, txn.grant.name());
       if (txn.alone_at_issue) begin
@@ -766,7 +814,7 @@ package cghn_cluster_pkg;
           end
           rm.trk_check(id, flit.trk_idx, "Comp");
           state = flit.grant == GRANT_UD ? CL_M : CL_E;
-          cache_state[line] = state;
+          cache_set(line, state);
           rm.set_hold(id, line, state);
           rm.check_sole(id, line, flit.grant.name());
           if (txn.alone_at_issue) begin
@@ -823,6 +871,9 @@ package cghn_cluster_pkg;
       end
       if (wbb_illegal.exists(line)) begin
         data_state = WDAT_DIRTY;
+      end else if (wb_data_invalid) begin
+        data_state = WDAT_INVALID;
+        if (wbb_state[line] inside {CL_M, CL_O}) rm.mark_lost(line);
       end else begin
         case (wbb_state[line])
           CL_M, CL_O: data_state = WDAT_DIRTY;
@@ -1038,10 +1089,9 @@ package cghn_cluster_pkg;
       if (in_wbb) begin
         wbb_state[line] = next;
       end else if (next == CL_I) begin
-        cache_state.delete(line);
-        cache_data.delete(line);
+        cache_remove(line);
       end else begin
-        cache_state[line] = next;
+        cache_set(line, next);
       end
       rm.set_hold(id, line, next);
       if (busy.exists(line) && txns[busy[line]].expect_err == ERR_ILLEGAL && next != CL_O) begin
@@ -1351,6 +1401,7 @@ package cghn_cluster_pkg;
       busy.delete();
       cache_state.delete();
       cache_data.delete();
+      cache_order.delete();
       wbb_state.delete();
       wbb_data.delete();
       wbb_illegal.delete();
@@ -1593,7 +1644,7 @@ package cghn_cluster_pkg;
 
     function void return_credits();
       if (silent || !(link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) || !in_coh_ack) return;
-      if (snp_owed != 0 && $urandom_range(99) < credit_pct) begin
+      if (snp_owed != 0 && !snp_credits_held && $urandom_range(99) < credit_pct) begin
         snp_credit = 1'b1;
         snp_owed--;
       end

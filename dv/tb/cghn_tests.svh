@@ -1160,36 +1160,6 @@
     pass();
   endtask
 
-  // Every way of a set poisoned: a new line of the set gets error 10
-  task automatic test_case_poison_full_set();
-    line_key_t new_line;
-    int        ticket;
-    int        fenced;
-    need_clusters(3);
-    fenced = last_cluster();
-    pool.delete();
-    for (int tag = 0; tag < SF_WAYS; tag++) pool.push_back(line_at(91, tag));
-    new_line = line_at(91, SF_WAYS + 3);
-    reg_write(REG_TIMEOUT, 32'd256);
-    join_clusters(CL_ALL);
-    cl[fenced].cache_lines = 2 * SF_WAYS;
-    foreach (pool[i]) do_request(fenced, REQ_READ_UNIQUE, pool[i], END_DATA, GRANT_UC, 1'b1);
-    cl[fenced].silent = 1'b1;
-    ticket = cl[1].read_shared(pool[0]);
-    wait_done(1, ticket);
-    expect_result(1, ticket, END_ERROR, GRANT_I, ERR_POISON);
-    wait_fenced(fenced);
-    wait_walk_done();
-    check_syndromes();
-    ticket = cl[1].read_shared(new_line);
-    wait_done(1, ticket);
-    expect_result(1, ticket, END_ERROR, GRANT_I, ERR_SET_FULL);
-    do_request(2, REQ_MAKE_INVALID, pool[3], END_COMP);
-    do_request(1, REQ_READ_SHARED, new_line, END_DATA, GRANT_UC);
-    wait_quiet();
-    pass();
-  endtask
-
   // The requester is fenced between its shared grant and CompAck
   task automatic test_case_fence_shared_requester(bit dirty);
     line_key_t line;
@@ -1313,10 +1283,11 @@
     end
   endtask
 
-  // Six clusters drop 30% of their clean lines silently while the scrubber
-  // probes once every 16 cycles. The first two walks of the scrubber are
-  // left out of the figure.
-  task automatic test_stale_bits();
+  // Stress run: six clusters of 64 lines on a pool of 1,024 lines in 256
+  // sets drop 30% of their clean lines silently while the scrubber probes
+  // once every 16 cycles. The first two walks of the scrubber are left out
+  // of the figure.
+  task automatic test_stale_bits_stress();
     int     stale_bits;
     int     valid_entries;
     int     held_bits;
@@ -1599,6 +1570,8 @@
 
   `include "cghn_tests_hang.svh"
   `include "cghn_tests_faults.svh"
+  `include "cghn_tests_stale.svh"
+  `include "cghn_tests_contain.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1633,12 +1606,21 @@
       "case_sfpipe_bypass_gap":        test_case_sfpipe_bypass_gap();
       "case_sfpipe_claim_window":      test_case_sfpipe_claim_window();
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
+      "stale_bits_stress":             test_stale_bits_stress();
       "stale_bits":                    test_stale_bits();
       "case_hang_inherited_way":       test_case_hang_inherited_way();
       "fault_recoverable",
       "fault_fatal",
       "fault_dup_full_load",
       "fault_mix":                     test_faults(name);
+      "stale_bits_short":              test_stale_bits_short();
+      "memory_errors":                 test_memory_errors();
+      "memory_error_line":             test_memory_error_line();
+      "dat_all_clusters":              test_dat_all_clusters();
+      "owner_invalid_wb":              test_owner_invalid_wb();
+      "snoop_wait":                    test_snoop_wait();
+      "lost_table_full":               test_lost_table_full();
+      "lost_readout":                  test_lost_readout();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
