@@ -297,7 +297,10 @@ tracker index, and the cluster then sends both beats on WDAT with that index
 and with the state it holds at that moment: dirty if it still holds the line
 M or O, clean if E or S, and invalid if a snoop took the line in between. The
 write grant is the final response, and the write data is the last message.
-Write data marked invalid is dropped without a memory write.
+Write data marked invalid is dropped without a memory write. When the
+write-back came from the owner of an OW line, memory is stale and the
+sharers' entry is already SC, so such data poisons the line (rule 15 of
+section 8.3).
 
 6.5 Evict and cache maintenance
 -------------------------------
@@ -446,6 +449,13 @@ The following rules complete the table.
 #. Write data marked invalid from the recorded owner of a UQ line is dropped,
    and the entry stays INV as the lookup wrote it, because the home cannot
    tell whether the owner held the line clean.
+#. Write data marked invalid from the recorded owner of an OW line is
+   dropped, and memory is not written. Because the owner held the only
+   up-to-date copy, the line is poisoned as for a granted write-back whose
+   data never came. The entry becomes OW of that owner with the owner bit
+   clear, and the sharers' bits stay. A bad write data entry is logged with
+   error 8, the owner's cluster number and the tracker index. Later requests
+   for the line get error 8 until a MakeInvalid clears it.
 
 8.4 Allocation and back-invalidation
 ------------------------------------
@@ -494,7 +504,7 @@ Code  Name            Cause
 5     duplicate ID    transaction ID already in use
 6     no credit       REQ sent without a credit
 7     illegal         request illegal against the snoop filter
-8     poison          line lost when its owner was fenced
+8     poison          line lost by its owner (fenced, or invalid write-back data)
 9     memory          memory read error or write error
 10    set full        every unpinned way of the set is poisoned
 ====  ==============  ==========================================================
@@ -666,7 +676,8 @@ Code  Source              Logged when
 1     illegal             a request is illegal against the snoop filter
 2     set full            a set has no way to allocate
 3     bad snoop response  a snoop response is refused or has a parity error
-4     bad write data      write data is not expected, or has a parity error
+4     bad write data      write data is not expected, has a parity error, or
+                          is marked invalid by the owner of an OW line
 5     bad CompAck         a CompAck is not expected
 6     timeout             a wait on a cluster times out
 7     fence               a cluster is fenced

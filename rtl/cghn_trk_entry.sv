@@ -221,6 +221,7 @@ module cghn_trk_entry
   logic        flush_done_hit;
   logic        scrub_done_hit;
   logic        park_wake_now;
+  synd_ident_t synd_ident;
 
   assign dec_hit = sf_trk_dec_valid && (sf_trk_dec.trk_idx == ME);
   assign dec_lookup = dec_hit && (sf_trk_dec.kind == OP_LOOKUP) && (entry_q.phase == PH_LOOKUP);
@@ -556,6 +557,15 @@ module cghn_trk_entry
         entry_d.synd_src  = SYN_ILLEGAL;
         entry_d.synd_err  = ERR_ILLEGAL;
       end
+      // The lookup has already left SC of the sharers over stale memory, so
+      // invalid data from the owner of an OW line poisons the line.
+      if (is_wb && entry_q.wb_write && (entry_q.old_state == SF_OW)
+          && (wdat_state == WDAT_INVALID)) begin
+        entry_d.data_lost = 1'b1;
+        entry_d.synd_pend = 1'b1;
+        entry_d.synd_src  = SYN_BAD_WDAT;
+        entry_d.synd_err  = ERR_POISON;
+      end
     end else if (run && entry_q.wdat_wait && source_fenced
                  && (is_wb || (entry_q.snp_done && entry_q.snp_data))) begin
       entry_d.wdat_wait = 1'b0;
@@ -733,12 +743,17 @@ module cghn_trk_entry
     end
   end
 
+  // Bad write data names the entry, like the tracker's other write data
+  // entries, and every other source names the transaction.
+  assign synd_ident = (entry_q.synd_src == SYN_BAD_WDAT) ? SYND_IDENT_W'(ME)
+      : SYND_IDENT_W'(entry_q.txn_id);
+
   assign synd_want = entry_q.synd_pend;
   assign synd_payload = '{
           src: entry_q.synd_src,
           err: entry_q.synd_err,
           cluster: SYND_CL_W'(entry_q.cluster),
-          ident: SYND_IDENT_W'(entry_q.txn_id),
+          ident: synd_ident,
           rsvd: '0,
           line: 32'(entry_q.line)
       };

@@ -57,4 +57,6 @@ package cghn_trk_pkg;
   localparam int SYND_CL_W = 4;
   localparam int SYND_IDENT_W = 12;
 
+  typedef logic [SYND_IDENT_W-1:0] synd_ident_t;
+
 endpackage

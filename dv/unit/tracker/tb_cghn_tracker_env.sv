@@ -1285,6 +1285,54 @@ module tb_cghn_tracker_env
     fen_all_fenced[4] = 1'b0;
   endtask
 
+  task automatic case_invalid_wb();
+    line_t      line_ow;
+    line_t      line_uq;
+    sf_update_t update;
+    int         writes;
+    int         logged;
+    logic       found;
+
+    // Invalid write data from the owner of an OW line poisons the line and
+    // logs bad write data with the entry's index; from the owner of a UQ
+    // line it is only dropped
+    line_ow = make_line(105, 1050);
+    line_uq = make_line(106, 1051);
+    set_model(line_ow, SF_OW, cl_vec_t'(6), cl_t'(1));
+    set_model(line_uq, SF_UQ, cl_vec_t'(8), cl_t'(3));
+    wb_state[line_ow] = WDAT_INVALID;
+    wb_state[line_uq] = WDAT_INVALID;
+    writes = write_count;
+    send(1, REQ_WRITE_BACK, line_ow);
+    send(3, REQ_WRITE_BACK, line_uq);
+    wait_idle("invalid write-back data");
+    if (write_count != writes) begin
+      fail("invalid write-back data reached memory");
+    end
+    found = find_update(line_ow, update);
+    if (!found || !update.poison || !update.set_owner || (update.owner != cl_t'(1))
+        || !update.clear[1] || !update.set_state || (update.state != SF_OW)) begin
+      fail("invalid data from the OW owner did not poison the line");
+    end
+    if (count_updates(line_uq) != 0) begin
+      fail("invalid data from the UQ owner changed the entry");
+    end
+    logged = 0;
+    foreach (synd_log[i]) begin
+      if ((synd_log[i].src == SYN_BAD_WDAT) && (synd_log[i].err == ERR_POISON)) begin
+        if ((synd_log[i].line != 32'(line_ow)) || (synd_log[i].cluster != 4'd1)
+            || (synd_log[i].ident >= 12'(TRK_DEPTH))
+            || (entry_line[int'(synd_log[i].ident)] != line_ow)) begin
+          fail("poisoning write data logged with the wrong line, cluster or index");
+        end
+        logged++;
+      end
+    end
+    if (logged != 1) begin
+      fail($sformatf("poisoning write data logged %0d times, expected once", logged));
+    end
+  endtask
+
   task automatic case_fenced_owner();
     line_t line;
     int    held;
@@ -1438,6 +1486,7 @@ module tb_cghn_tracker_env
     case_capacity();
     case_quota();
     case_fence();
+    case_invalid_wb();
     case_fenced_owner();
     case_timeout();
     case_bad_ack();
