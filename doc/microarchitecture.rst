@@ -132,12 +132,72 @@ The tracker holds TRK_DEPTH entries. One eighth of them (at least two) are
 kept for back-invalidations and scrub queries, and at most a quarter of those
 (at least one) may wait on any one cluster. At admission the hazard CAM
 compares the line with every live entry and the set with every scrub lock. A
-hit puts the new entry at the tail of that line's wait chain. When an entry
-retires it hands its pinned way to its successor on the line, which enters
-the replay queue. The replay queue beats new requests at admission, and new
-requests are admitted round-robin over clusters. A lookup that cannot
-allocate parks and is woken by the next retirement on its set or the next
-free internal entry.
+hit puts the new entry at the tail of that line's wait chain, or parks it
+behind the scrub lock. The replay queue beats new requests at admission, and
+new requests are admitted round-robin over clusters. The request entry for
+the next admission is chosen a cycle ahead, so an entry freed in one cycle
+can be taken from the cycle after. A lookup that cannot allocate parks and
+is woken by the next retirement on its set or the next retirement of an
+internal entry.
+
+5.1 Retirement
+--------------
+
+Retirement takes two cycles, so that the choice among all entries and the
+broadcast to all entries never share a cycle. In the pick cycle the
+retirement arbiter chooses one finished entry and registers it. In the
+retire cycle that entry is freed, and its set, its kind, its successor and
+its pinned way are read from the entry, which is still intact, and
+broadcast. The arbiter does not choose the entry of the retire cycle again,
+so at most one entry retires per cycle.
+
+The broadcast of the retire cycle does the following:
+
+- The successor on the line leaves the wait chain for the replay queue and
+  takes over the pinned way.
+- Every entry parked on the retiring entry's set is woken. When an internal
+  entry retires, every parked entry is woken.
+- Every entry in the lookup phase notes the retirement, so that a lookup
+  decided as parked afterwards is woken at once.
+
+The retiring entry stays visible to admission and to retry resolution until
+the end of the retire cycle. Where either would link to it in that cycle,
+the registered choice is compared instead, as listed below.
+
+=============================================  ==============================================
+Event in the retire cycle                      Outcome
+=============================================  ==============================================
+new request or replay links behind the         no link is written, and the admitted entry
+retiring entry                                 goes to the replay queue with the retiring
+                                               entry's pinned way
+retry resolution finds the retiring entry      no link is written, and the retried entry
+as its claiming back-invalidation              parks behind a scrub lock of its set or
+                                               replays
+new request or replay enters the lookup        the entry notes the retirement, because its
+phase on the retiring entry's set              pinned ways still include the retiring one
+new request admitted behind a scrub lock       the entry goes to the replay queue
+that retires, or while an internal entry
+retires
+lookup decided as parked on the retiring       the entry goes to the replay queue
+entry's set, or for lack of an internal entry
+=============================================  ==============================================
+
+A link written in the pick cycle is read in the retire cycle like any other
+successor. From the cycle after the retire cycle the entry is free and
+matches nothing. The retiring entry keeps its way pinned through the retire
+cycle, and the successor holds it from the next cycle, so a lookup of the
+set sees the way pinned in every cycle.
+
+5.2 Channel picks
+-----------------
+
+Each channel from the entries to another unit (snoop requests, memory reads,
+writes and flushes, update ops, syndromes, responses), the replay queue and
+the retirement arbiter pick among all entries. Above sixteen entries the
+pick has two round-robin levels, one among groups of eight entries and one
+inside each group, and every requester still waits at most one turn of each
+level. Responses are selected by the one-hot grant, because the response
+unit's ready arrives late in the cycle.
 
 6 Data path
 ===========

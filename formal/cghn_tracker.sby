@@ -29,7 +29,9 @@ opt_clean
 cghn_pkg.sv
 cghn_trk_pkg.sv
 cghn_fifo.sv
+cghn_first_one.sv
 cghn_rr_arb.sv
+cghn_trk_pick.sv
 cghn_trk_stage.sv
 cghn_trk_admit.sv
 cghn_trk_entry.sv
@@ -39,7 +41,9 @@ cghn_tracker.sv
 ../rtl/cghn_pkg.sv
 ../rtl/cghn_trk_pkg.sv
 ../rtl/prim/cghn_fifo.sv
+../rtl/prim/cghn_first_one.sv
 ../rtl/prim/cghn_rr_arb.sv
+../rtl/cghn_trk_pick.sv
 ../rtl/cghn_trk_stage.sv
 ../rtl/cghn_trk_admit.sv
 ../rtl/cghn_trk_entry.sv

@@ -353,6 +353,6 @@ bind cghn_tracker cghn_tracker_props u_cghn_tracker_props (
     .scr_trk_done_valid         (scr_trk_done_valid),
     .admit_new_valid            (admit_new_valid),
     .admit_new_idx              (admit_new_idx),
-    .retire_valid               (retire_valid),
-    .retire_grant               (retire_grant)
+    .retire_valid               (retire_valid_q),
+    .retire_grant               (retire_grant_q)
 );

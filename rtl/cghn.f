@@ -15,6 +15,7 @@ rtl/cghn_ing_err.sv
 rtl/cghn_ing_synd.sv
 rtl/cghn_ingress.sv
 rtl/cghn_trk_pkg.sv
+rtl/cghn_trk_pick.sv
 rtl/cghn_trk_stage.sv
 rtl/cghn_trk_entry.sv
 rtl/cghn_trk_admit.sv

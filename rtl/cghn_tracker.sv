@@ -84,6 +84,7 @@ module cghn_tracker
   localparam int MEM_W = $bits(mem_req_t);
   localparam int UPD_W = $bits(trk_update_t);
   localparam int SYND_W = $bits(synd_t);
+  localparam int RSP_W = $bits(rsp_req_t);
 
   // ==========================================================================
   // Entry view
@@ -148,7 +149,7 @@ module cghn_tracker
   trk_mode_e                              admit_mode_raw;
   trk_mode_e                              admit_mode;
   logic                                   admit_link_valid;
-  trk_t                                   admit_link_pred;
+  trk_vec_t                               admit_link_hit;
   trk_vec_t                               queue_push;
   logic                                   int_free_valid;
   trk_t                                   int_free_idx;
@@ -193,7 +194,7 @@ module cghn_tracker
       .admit_replay_idx   (admit_replay_idx),
       .admit_mode         (admit_mode_raw),
       .admit_link_valid   (admit_link_valid),
-      .admit_link_pred    (admit_link_pred),
+      .admit_link_hit     (admit_link_hit),
       .queue_push         (queue_push)
   );
 
@@ -201,9 +202,13 @@ module cghn_tracker
   // Retirement
   // ==========================================================================
 
-  trk_vec_t retire_grant;
-  trk_t     retire_idx;
-  logic     retire_valid;
+  trk_vec_t retire_request;
+  trk_vec_t retire_pick;
+  trk_t     retire_pick_idx;
+  logic     retire_pick_valid;
+  logic     retire_valid_q;
+  trk_vec_t retire_grant_q;
+  trk_t     retire_idx_q;
   set_t     retire_set;
   logic     retire_internal;
   logic     retire_way_valid;
@@ -211,25 +216,48 @@ module cghn_tracker
   logic     retire_succ_valid;
   trk_t     retire_succ_idx;
 
-  // One retirement per cycle keeps the wake-up broadcast to a single set.
-  cghn_rr_arb #(
+  // Pick cycle. The entry of the retire cycle still asks to retire, so it is
+  // masked out. One retirement per cycle keeps the wake-up broadcast to a
+  // single set.
+  assign retire_request    = entry_retire & ~retire_grant_q;
+  assign retire_pick_valid = retire_request != '0;
+
+  cghn_trk_pick #(
       .N(TRK_DEPTH)
-  ) u_retire_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .arb_req      (entry_retire),
-      .arb_advance  (retire_valid),
-      .arb_gnt      (retire_grant),
-      .arb_gnt_index(retire_idx)
+  ) u_retire_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pick_req      (retire_request),
+      .pick_advance  (retire_pick_valid),
+      .pick_gnt      (retire_pick),
+      .pick_gnt_index(retire_pick_idx)
   );
 
-  assign retire_valid      = entry_retire != '0;
-  assign retire_set        = line_set(entry_line[retire_idx]);
-  assign retire_internal   = retire_valid && (retire_idx >= trk_t'(REQ_DEPTH));
-  assign retire_way_valid  = entry_way_valid[retire_idx];
-  assign retire_way        = entry_way[retire_idx];
-  assign retire_succ_valid = retire_valid && entry_succ_valid[retire_idx];
-  assign retire_succ_idx   = entry_succ_idx[retire_idx];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid_q <= 1'b0;
+      retire_grant_q <= '0;
+    end else if (retire_pick_valid || retire_valid_q) begin
+      retire_valid_q <= retire_pick_valid;
+      retire_grant_q <= retire_pick_valid ? retire_pick : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_idx_q <= '0;
+    end else if (retire_pick_valid) begin
+      retire_idx_q <= retire_pick_idx;
+    end
+  end
+
+  // Retire cycle. The entry is still intact and is read for the broadcast.
+  assign retire_set        = line_set(entry_line[retire_idx_q]);
+  assign retire_internal   = retire_valid_q && (retire_idx_q >= trk_t'(REQ_DEPTH));
+  assign retire_way_valid  = entry_way_valid[retire_idx_q];
+  assign retire_way        = entry_way[retire_idx_q];
+  assign retire_succ_valid = retire_valid_q && entry_succ_valid[retire_idx_q];
+  assign retire_succ_idx   = entry_succ_idx[retire_idx_q];
 
   // ==========================================================================
   // Retry resolution
@@ -275,7 +303,7 @@ module cghn_tracker
     end
   end
 
-  assign retry_claim_retiring = retire_valid && (retire_idx == retry_claim_idx);
+  assign retry_claim_retiring = retire_valid_q && (retire_idx_q == retry_claim_idx);
 
   always_comb begin
     retry_mode = MODE_WAKE;
@@ -298,7 +326,15 @@ module cghn_tracker
   trk_t     admit_idx;
   trk_vec_t wake_chain;
 
-  assign admit_pred_retiring = admit_link_valid && retire_valid && (retire_idx == admit_link_pred);
+  // A new lookup in the retire cycle still counts the retiring entry's way
+  // as pinned, so it notes the retirement as an entry in the lookup phase
+  // does.
+  logic     admit_park_wake;
+
+  assign admit_park_wake = retire_valid_q && (retire_internal || (retire_set == line_set(
+      admit_req.line
+  )));
+  assign admit_pred_retiring = admit_link_valid && ((admit_link_hit & retire_grant_q) != '0);
   assign admit_idx = admit_new_valid ? admit_new_idx : admit_replay_idx;
   assign admit_mode = admit_pred_retiring ? MODE_WAKE : admit_mode_raw;
 
@@ -330,7 +366,8 @@ module cghn_tracker
         .admit_mode(admit_mode),
         .admit_cluster(admit_cluster),
         .admit_req(admit_req),
-        .link_admit(admit_link_valid && !admit_pred_retiring && (admit_link_pred == trk_t'(i))),
+        .admit_park_wake(admit_park_wake),
+        .link_admit(admit_link_valid && !admit_pred_retiring && admit_link_hit[i]),
         .link_admit_idx(admit_idx),
         .link_retry(retry_link && (retry_claim_idx == trk_t'(i))),
         .link_retry_idx(retry_idx_q),
@@ -343,8 +380,8 @@ module cghn_tracker
         .sf_trk_backinv(sf_trk_backinv),
         .sf_trk_scrub_valid(sf_trk_scrub_valid),
         .sf_trk_scrub(sf_trk_scrub),
-        .retire_this(retire_grant[i] && retire_valid),
-        .retire_valid(retire_valid),
+        .retire_this(retire_grant_q[i]),
+        .retire_valid(retire_valid_q),
         .retire_set(retire_set),
         .retire_internal(retire_internal),
         .wake_chain(wake_chain[i]),
@@ -506,10 +543,16 @@ module cghn_tracker
   // ==========================================================================
 
   // The response unit's ready is known before valid, so the pick is direct
-  // and every valid cycle transfers.
-  trk_vec_t rsp_request;
-  trk_vec_t rsp_grant;
-  trk_t     rsp_index;
+  // and every valid cycle transfers. The payload is selected by the one-hot
+  // grant, which keeps the index encode off the path into the response unit.
+  trk_vec_t             rsp_request;
+  trk_vec_t             rsp_grant;
+  logic     [RSP_W-1:0] rsp_selected;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)
+  trk_t                 rsp_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
@@ -517,19 +560,26 @@ module cghn_tracker
     end
   end
 
-  cghn_rr_arb #(
+  cghn_trk_pick #(
       .N(TRK_DEPTH)
-  ) u_rsp_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .arb_req      (rsp_request),
-      .arb_advance  (trk_rsp_req_valid),
-      .arb_gnt      (rsp_grant),
-      .arb_gnt_index(rsp_index)
+  ) u_rsp_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pick_req      (rsp_request),
+      .pick_advance  (trk_rsp_req_valid),
+      .pick_gnt      (rsp_grant),
+      .pick_gnt_index(rsp_index)
   );
 
+  always_comb begin
+    rsp_selected = '0;
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      rsp_selected = rsp_selected | ({RSP_W{rsp_grant[i]}} & RSP_W'(rsp_payload[i]));
+    end
+  end
+
   assign trk_rsp_req_valid           = rsp_request != '0;
-  assign trk_rsp_req                 = rsp_payload[rsp_index];
+  assign trk_rsp_req                 = rsp_req_t'(rsp_selected);
   assign rsp_take                    = rsp_grant;
 
   // ==========================================================================

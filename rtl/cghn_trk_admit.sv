@@ -50,7 +50,7 @@ module cghn_trk_admit
     output trk_t                      admit_replay_idx,
     output trk_mode_e                 admit_mode,
     output logic                      admit_link_valid,
-    output trk_t                      admit_link_pred,
+    output trk_vec_t                  admit_link_hit,
     output trk_vec_t                  queue_push
 );
 
@@ -61,17 +61,27 @@ module cghn_trk_admit
   // Free entries
   // ==========================================================================
 
-  logic req_free_valid;
-  trk_t req_free_idx;
+  localparam int REQ_W = $clog2(REQ_DEPTH);
 
+  logic [REQ_DEPTH-1:0] req_free;
+  logic [REQ_DEPTH-1:0] req_free_next;
+  logic                 req_free_next_valid;
+  logic [    REQ_W-1:0] req_free_next_idx;
+  logic                 req_free_valid;
+  trk_t                 req_free_idx;
+
+  // The pick is used by index only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)
+  logic [REQ_DEPTH-1:0] req_free_next_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The request entry for the next admission is chosen a cycle ahead, so
+  // that admission starts from a register. The entry taken in this cycle is
+  // left out, and an entry freed in this cycle is offered from the next.
   always_comb begin
-    req_free_valid = 1'b0;
-    req_free_idx   = '0;
-    for (int i = REQ_DEPTH - 1; i >= 0; i--) begin
-      if (entry_phase[i] == PH_FREE) begin
-        req_free_valid = 1'b1;
-        req_free_idx   = trk_t'(i);
-      end
+    for (int i = 0; i < REQ_DEPTH; i++) begin
+      req_free[i] = entry_phase[i] == PH_FREE;
     end
   end
 
@@ -104,19 +114,19 @@ module cghn_trk_admit
   (* unused *)logic        [$clog2(REPLAY_DEPTH+1)-1:0] replay_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cghn_rr_arb #(
+  cghn_trk_pick #(
       .N(TRK_DEPTH)
-  ) u_wake_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .arb_req      (entry_wake),
-      .arb_advance  (replay_push),
-      .arb_gnt      (wake_grant),
-      .arb_gnt_index(wake_index)
+  ) u_wake_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pick_req      (entry_wake),
+      .pick_advance  (replay_push),
+      .pick_gnt      (wake_grant),
+      .pick_gnt_index(wake_index)
   );
 
   assign replay_push = (entry_wake != '0) && replay_push_ready;
-  assign queue_push = replay_push ? wake_grant : '0;
+  assign queue_push = replay_push_ready ? wake_grant : '0;
   assign replay_in = '{
           trk_idx: wake_index,
           cluster: entry_cluster[wake_index],
@@ -201,6 +211,28 @@ module cghn_trk_admit
   assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && walk_ok;
   assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk && probe_ok;
 
+  assign req_free_next = req_free & ~(sel_new ? REQ_DEPTH'(1) << req_free_idx : '0);
+
+  cghn_first_one #(
+      .N(REQ_DEPTH)
+  ) u_req_free (
+      .first_vector(req_free_next),
+      .first_found (req_free_next_valid),
+      .first_onehot(req_free_next_onehot),
+      .first_index (req_free_next_idx)
+  );
+
+  // Every request entry is free after reset, so entry 0 is offered first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_free_valid <= 1'b1;
+      req_free_idx   <= '0;
+    end else begin
+      req_free_valid <= req_free_next_valid;
+      req_free_idx   <= trk_t'(req_free_next_idx);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       background_wait_q <= '0;
@@ -224,7 +256,6 @@ module cghn_trk_admit
   trk_vec_t backinv_tail_hit;
   trk_vec_t scrub_hit;
   trk_vec_t pred_hit;
-  trk_t     pred_idx;
   way_vec_t lookup_pinned;
   way_vec_t probe_pinned;
   logic     lookup_hit;
@@ -249,15 +280,6 @@ module cghn_trk_admit
   // A replay is the head of its own chain, so it compares with internal
   // entries only and never with itself or its followers.
   assign pred_hit = (sel_new && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
-
-  always_comb begin
-    pred_idx = '0;
-    for (int i = 0; i < TRK_DEPTH; i++) begin
-      if (pred_hit[i]) begin
-        pred_idx = pred_idx | trk_t'(i);
-      end
-    end
-  end
 
   always_comb begin
     lookup_pinned = '0;
@@ -342,6 +364,6 @@ module cghn_trk_admit
   assign admit_replay_valid = sel_replay;
   assign admit_replay_idx = replay_head.trk_idx;
   assign admit_link_valid = (sel_new || sel_replay) && (pred_hit != '0);
-  assign admit_link_pred = pred_idx;
+  assign admit_link_hit = pred_hit;
 
 endmodule

@@ -16,6 +16,7 @@ module cghn_trk_entry
     input  trk_mode_e       admit_mode,
     input  cl_t             admit_cluster,
     input  ing_req_t        admit_req,
+    input  logic            admit_park_wake,
     input  logic            link_admit,
     input  trk_t            link_admit_idx,
     input  logic            link_retry,
@@ -374,25 +375,6 @@ module cghn_trk_entry
   always_comb begin
     entry_d = entry_q;
 
-    // Allocation for a new request
-    if (admit_new) begin
-      entry_d         = '0;
-      entry_d.kind    = KIND_REQ;
-      entry_d.cluster = admit_cluster;
-      entry_d.txn_id  = admit_req.txn_id;
-      entry_d.op      = admit_req.op;
-      entry_d.line    = admit_req.line;
-      entry_d.tail    = 1'b1;
-      entry_d.phase   = PH_LOOKUP;
-      if (admit_mode == MODE_CHAIN) begin
-        entry_d.phase = PH_CHAIN;
-      end else if (admit_mode == MODE_PARK) begin
-        entry_d.phase = PH_PARK;
-      end else if (admit_mode == MODE_WAKE) begin
-        entry_d.phase = PH_WAKE;
-      end
-    end
-
     // Back-invalidation of a victim
     if (backinv_hit) begin
       entry_d               = '0;
@@ -459,7 +441,7 @@ module cghn_trk_entry
       end
       PH_QUEUED: begin
         if (admit_replay) begin
-          entry_d.wake_seen = 1'b0;
+          entry_d.wake_seen = park_wake_now;
           case (admit_mode)
             MODE_CHAIN: entry_d.phase = PH_CHAIN;
             MODE_PARK:  entry_d.phase = park_wake_now ? PH_WAKE : PH_PARK;
@@ -628,6 +610,32 @@ module cghn_trk_entry
       entry_d.age = '0;
     end else if (fen_all_tick && (entry_q.age != '1)) begin
       entry_d.age = entry_q.age + 1'b1;
+    end
+
+    // New request. The entry was free, so no other event applies to it but
+    // a way handed over by a predecessor that retires in this cycle. It is
+    // applied last to keep the hazard result near the register.
+    if (admit_new) begin
+      entry_d           = '0;
+      entry_d.kind      = KIND_REQ;
+      entry_d.cluster   = admit_cluster;
+      entry_d.txn_id    = admit_req.txn_id;
+      entry_d.op        = admit_req.op;
+      entry_d.line      = admit_req.line;
+      entry_d.tail      = 1'b1;
+      entry_d.phase     = PH_LOOKUP;
+      entry_d.wake_seen = admit_park_wake;
+      if (admit_mode == MODE_CHAIN) begin
+        entry_d.phase = PH_CHAIN;
+      end else if (admit_mode == MODE_PARK) begin
+        entry_d.phase = admit_park_wake ? PH_WAKE : PH_PARK;
+      end else if (admit_mode == MODE_WAKE) begin
+        entry_d.phase = PH_WAKE;
+      end
+      if (wake_chain && inherit_way_valid) begin
+        entry_d.way_valid = 1'b1;
+        entry_d.way       = inherit_way;
+      end
     end
 
     if (retire_this) begin

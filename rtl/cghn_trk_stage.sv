@@ -33,15 +33,15 @@ module cghn_trk_stage #(
   // arbiter may move on as soon as the register loads.
   assign load = (stage_req != '0) && (!valid_q || out_ready);
 
-  cghn_rr_arb #(
+  cghn_trk_pick #(
       .N(N)
-  ) u_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .arb_req      (stage_req),
-      .arb_advance  (load),
-      .arb_gnt      (grant),
-      .arb_gnt_index(grant_index)
+  ) u_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pick_req      (stage_req),
+      .pick_advance  (load),
+      .pick_gnt      (grant),
+      .pick_gnt_index(grant_index)
   );
 
   assign stage_take = load ? grant : '0;

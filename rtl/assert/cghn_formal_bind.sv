@@ -153,6 +153,6 @@ bind cghn_tracker cghn_tracker_formal_sva u_cghn_tracker_formal_sva (
     .entry_line     (entry_line),
     .admit_new_valid(admit_new_valid),
     .admit_new_idx  (admit_new_idx),
-    .retire_valid   (retire_valid),
-    .retire_grant   (retire_grant)
+    .retire_valid   (retire_valid_q),
+    .retire_grant   (retire_grant_q)
 );

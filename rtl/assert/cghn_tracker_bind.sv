@@ -38,10 +38,11 @@ bind cghn_tracker cghn_tracker_chk u_cghn_tracker_chk (
     .entry_kind          (entry_kind),
     .entry_line          (entry_line),
     .entry_retire        (entry_retire),
-    .retire_valid        (retire_valid),
-    .retire_grant        (retire_grant),
+    .retire_valid        (retire_valid_q),
+    .retire_grant        (retire_grant_q),
     .admit_replay_valid  (admit_replay_valid),
     .admit_new_valid     (admit_new_valid),
+    .admit_new_idx       (admit_new_idx),
     .replay_valid        (u_admit.replay_valid),
     .replay_line         (u_admit.replay_head.line),
     .update_selected     (u_admit.sel_update || u_admit.sel_clear)

@@ -45,6 +45,7 @@ module cghn_tracker_chk
     input trk_vec_t                retire_grant,
     input logic                    admit_replay_valid,
     input logic                    admit_new_valid,
+    input trk_t                    admit_new_idx,
     input logic                    replay_valid,
     input line_t                   replay_line,
     input logic                    update_selected
@@ -113,6 +114,12 @@ module cghn_tracker_chk
   )] && !update_selected |-> !admit_new_valid && admit_replay_valid)
   else $error("cghn_tracker: new request admitted ahead of the replay queue");
 
+  // The entry for a new request is chosen a cycle ahead.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_new_valid |-> (admit_new_idx < trk_t'(REQ_DEPTH))
+      && (entry_phase[admit_new_idx] == PH_FREE))
+  else $error("cghn_tracker: new request into an entry that is not free");
+
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(trk_ing_req_ready))
   else $error("cghn_tracker: more than one admission");
 
@@ -150,10 +157,18 @@ module cghn_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) !same_line_live)
   else $error("cghn_tracker: two running requests on one line");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      retire_grant & {TRK_DEPTH{retire_valid}}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retire_grant))
   else $error("cghn_tracker: more than one retirement");
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid == (retire_grant != '0))
+  else $error("cghn_tracker: retire cycle without exactly its entry");
+
+  // The entry of the retire cycle is still intact for the broadcast.
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_grant & ~live) == '0)
+  else $error("cghn_tracker: retire cycle of a free entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_grant & ~entry_retire) == '0)
+  else $error("cghn_tracker: retire cycle of an entry that is not finished");
 
   assert property (@(posedge clk) disable iff (!rst_n) (entry_retire & ~live) == '0)
   else $error("cghn_tracker: retirement of a free entry");

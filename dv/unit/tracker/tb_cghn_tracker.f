@@ -1,7 +1,9 @@
 rtl/cghn_pkg.sv
 rtl/prim/cghn_fifo.sv
+rtl/prim/cghn_first_one.sv
 rtl/prim/cghn_rr_arb.sv
 rtl/cghn_trk_pkg.sv
+rtl/cghn_trk_pick.sv
 rtl/cghn_trk_stage.sv
 rtl/cghn_trk_entry.sv
 rtl/cghn_trk_admit.sv

@@ -126,6 +126,8 @@ module tb_cghn_tracker_env
   dec_result_e  force_result          [    line_t] [$];
   err_e         force_err             [    line_t];
   sf_backinv_t  backinv_on            [    line_t];
+  logic         way_on                [    line_t];
+  way_t         park_on_pin           [    line_t];
 
   // Per entry records
   sf_decision_t entry_dec             [ TRK_DEPTH];
@@ -153,6 +155,16 @@ module tb_cghn_tracker_env
   int           response_count;
   int           last_retire_cycle;
   int           internal_retire_cycle;
+
+  // Retirement alignments seen, and the pins of the first lookup of a line
+  int           seen_link_pick;
+  int           seen_link_retire;
+  int           seen_retry_retire;
+  int           seen_admit_noted;
+  way_vec_t     first_pinned          [    line_t];
+  logic         handover_q;
+  trk_t         handover_idx_q;
+  way_t         handover_way_q;
 
   // Pipeline of the snoop filter model
   logic         op_pending;
@@ -249,6 +261,19 @@ module tb_cghn_tracker_env
     entry_snoop[idx]   = mode;
     expect_valid[idx]  = 1'b1;
     expect_err[idx]    = ERR_NONE;
+
+    if (way_on.exists(line)) begin
+      dec.way_valid = 1'b1;
+    end
+
+    // Every other way of the set is poisoned, so the lookup parks while the
+    // way of the line's transaction is pinned.
+    if (park_on_pin.exists(line) && op.pinned[park_on_pin[line]]) begin
+      dec.result     = DEC_PARK;
+      dec.way_valid  = 1'b0;
+      entry_dec[idx] = dec;
+      return;
+    end
 
     if (force_result.exists(line) && (force_result[line].size() != 0)) begin
       dec.result = force_result[line].pop_front();
@@ -499,12 +524,38 @@ module tb_cghn_tracker_env
       end
 
       // Retirements seen in the tracker
-      if (tb_cghn_tracker.dut.retire_valid) begin
+      if (tb_cghn_tracker.dut.retire_valid_q) begin
         last_retire_cycle = cycle;
         if (tb_cghn_tracker.dut.retire_internal) begin
           internal_retire_cycle = cycle;
         end
       end
+
+      // Alignments of admission and retry with the two retirement cycles
+      if (tb_cghn_tracker.dut.admit_link_valid && tb_cghn_tracker.dut.retire_pick_valid
+          && ((tb_cghn_tracker.dut.admit_link_hit & tb_cghn_tracker.dut.retire_pick) != '0)) begin
+        seen_link_pick++;
+      end
+      if (tb_cghn_tracker.dut.admit_pred_retiring) begin
+        seen_link_retire++;
+      end
+      if (tb_cghn_tracker.dut.retry_q && tb_cghn_tracker.dut.retry_claim_retiring
+          && (tb_cghn_tracker.dut.retry_backinv_hit != '0)) begin
+        seen_retry_retire++;
+      end
+      if (tb_cghn_tracker.dut.admit_new_valid && tb_cghn_tracker.dut.admit_park_wake
+          && !tb_cghn_tracker.dut.admit_link_valid) begin
+        seen_admit_noted++;
+      end
+
+      // The successor holds the retiring entry's way from the next cycle
+      if (handover_q && (!tb_cghn_tracker.dut.entry_way_valid[handover_idx_q]
+                         || (tb_cghn_tracker.dut.entry_way[handover_idx_q] != handover_way_q))) begin
+        fail($sformatf("entry %0d did not take over way %0d", handover_idx_q, handover_way_q));
+      end
+      handover_q = tb_cghn_tracker.dut.retire_succ_valid && tb_cghn_tracker.dut.retire_way_valid;
+      handover_idx_q = tb_cghn_tracker.dut.retire_succ_idx;
+      handover_way_q = tb_cghn_tracker.dut.retire_way;
 
       // Decide stage of the previous op
       if (op_pending) begin
@@ -580,6 +631,9 @@ module tb_cghn_tracker_env
         end
         if (trk_sf_op.kind == OP_LOOKUP) begin
           check_lookup(trk_sf_op);
+          if (!first_pinned.exists(trk_sf_op.line)) begin
+            first_pinned[trk_sf_op.line] = trk_sf_op.pinned;
+          end
           lookup_count[trk_sf_op.line] = (lookup_count.exists(trk_sf_op.line) ?
                                           lookup_count[trk_sf_op.line] : 0) + 1;
           lookup_cycle[trk_sf_op.line] = cycle;
@@ -1432,6 +1486,242 @@ module tb_cghn_tracker_env
     wait_idle("bad CompAck");
   endtask
 
+  function automatic int live_index(line_t line);
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      if ((tb_cghn_tracker.dut.entry_phase[i] != PH_FREE)
+          && (tb_cghn_tracker.dut.entry_line[i] == line)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Hold the transaction of a line at its CompAck, then let the CompAck go
+  // and send the next request a given number of cycles later. The entry
+  // asks to retire two cycles after the CompAck is scheduled, is picked in
+  // that cycle and retires in the next, so offsets 1 to 3 admit the next
+  // request before, in the pick cycle and in the retire cycle.
+  task automatic retire_then_send(int holder, line_t line, int offset, int cluster,
+                                  line_t next_line);
+    int idx;
+    repeat (40) @(negedge clk);
+    idx = live_index(line);
+    if (idx < 0) begin
+      fail($sformatf("no live entry for line %h", line));
+      return;
+    end
+    ack_silent[holder] = 1'b0;
+    schedule(EV_ACK, 1, idx, holder, 0);
+    repeat (offset) @(negedge clk);
+    send(cluster, REQ_READ_SHARED, next_line);
+  endtask
+
+  task automatic case_retire_line();
+    line_t line;
+    int    link_pick;
+    int    link_retire;
+
+    // A request on the line of a retiring entry, from before the pick to
+    // after the retire cycle: it links and is woken, or goes straight to
+    // the replay queue, or looks up, and is answered after the first
+    link_pick   = seen_link_pick;
+    link_retire = seen_link_retire;
+    for (int offset = 0; offset < 6; offset++) begin
+      line = make_line(130 + offset, 1300 + offset);
+      ack_silent[0] = 1'b1;
+      send(0, REQ_READ_SHARED, line);
+      retire_then_send(0, line, offset, 1, line);
+      wait_idle("retire on the line");
+      if (lookup_count[line] != 2) begin
+        fail($sformatf("offset %0d: %0d lookups, expected 2", offset, lookup_count[line]));
+      end
+    end
+    if (seen_link_pick == link_pick) begin
+      fail("no request linked in the pick cycle of its predecessor");
+    end
+    if (seen_link_retire == link_retire) begin
+      fail("no request admitted in the retire cycle of its predecessor");
+    end
+  endtask
+
+  task automatic case_retire_set();
+    line_t line;
+    line_t other;
+    way_t  way;
+    int    noted;
+
+    // A lookup of the set of a retiring entry that holds the only usable
+    // way parks while that way is pinned. Admitted in the retire cycle, its
+    // pins still hold the way, so it must note the retirement or never wake.
+    noted = seen_admit_noted;
+    for (int offset = 0; offset < 6; offset++) begin
+      line = make_line(140 + offset, 1400 + offset);
+      other = make_line(141 + offset + 8, 1400 + offset);
+      way = way_t'(line[SET_W+:WAY_W]);
+      way_on[line] = 1'b1;
+      park_on_pin[other] = way;
+      ack_silent[0] = 1'b1;
+      send(0, REQ_READ_SHARED, line);
+      retire_then_send(0, line, offset, 2, other);
+      wait_idle("retire on the set");
+      if (lookup_count[other] > 2) begin
+        fail($sformatf(
+             "offset %0d: parked lookup replayed %0d times", offset, lookup_count[other] - 1));
+      end
+    end
+    if (seen_admit_noted == noted) begin
+      fail("no lookup admitted in the retire cycle of its set");
+    end
+  endtask
+
+  task automatic case_retire_scrub();
+    line_t line;
+    int    scrub_idx;
+    int    noted;
+
+    // A request parked behind a scrub lock that retires in its admission
+    // cycle goes to the replay queue instead of waiting for another
+    // retirement
+    noted = seen_admit_noted;
+    for (int offset = 0; offset < 5; offset++) begin
+      line = make_line(150 + offset, 1500 + offset);
+      @(negedge clk);
+      scr_trk_probe_valid = 1'b1;
+      scr_trk_probe_set = line_set(line);
+      probe_taken = 1'b0;
+      do @(negedge clk); while (!probe_taken);
+      scr_trk_probe_valid = 1'b0;
+      repeat (4) @(negedge clk);
+      scrub_idx = -1;
+      for (int i = REQ_DEPTH; i < TRK_DEPTH; i++) begin
+        if ((tb_cghn_tracker.dut.entry_kind[i] == KIND_SCRUB)
+            && (tb_cghn_tracker.dut.entry_phase[i] != PH_FREE)) begin
+          scrub_idx = i;
+        end
+      end
+      if (scrub_idx < 0) begin
+        fail("scrub probe made no set lock");
+        return;
+      end
+      scr_trk_done_valid = 1'b1;
+      scr_trk_done_idx   = trk_t'(scrub_idx);
+      @(negedge clk);
+      scr_trk_done_valid = 1'b0;
+      repeat (offset) @(negedge clk);
+      send(3, REQ_READ_SHARED, line);
+      wait_idle("retire of a scrub lock");
+      if (!lookup_count.exists(line)) begin
+        fail($sformatf("offset %0d: request parked on a scrub lock never ran", offset));
+      end
+    end
+    if (seen_admit_noted == noted) begin
+      fail("no request admitted in the retire cycle of a scrub lock");
+    end
+  endtask
+
+  task automatic case_retire_retry();
+    line_t       line_new;
+    line_t       victim;
+    sf_backinv_t spawn;
+    int          retry_retire;
+    int          link_retire;
+
+    // A back-invalidation with no holders finishes at once, so a lookup of
+    // its line that is in the pipe at the spawn resolves its retry in the
+    // retire cycle. Later offsets link in the pick or retire cycle.
+    retry_retire = seen_retry_retire;
+    link_retire  = seen_link_retire;
+    for (int offset = 0; offset < 4; offset++) begin
+      line_new = make_line(160 + offset, 1600 + offset);
+      victim = make_line(168 + offset, 1600 + offset);
+      spawn = '0;
+      spawn.line = victim;
+      spawn.set = line_set(victim);
+      spawn.state = SF_SC;
+      backinv_on[line_new] = spawn;
+      force_result[victim].push_back(DEC_RETRY);
+      send(0, REQ_READ_SHARED, line_new);
+      repeat (offset + 1) @(negedge clk);
+      send(1, REQ_READ_SHARED, victim);
+      wait_idle("retire of a claimer");
+      force_result.delete(victim);
+      if (!lookup_count.exists(victim)) begin
+        fail($sformatf("offset %0d: request on the victim line never ran", offset));
+      end
+    end
+    if (seen_retry_retire == retry_retire) begin
+      fail("no retry resolved in the retire cycle of its claimer");
+    end
+    if (seen_link_retire == link_retire) begin
+      fail("no request admitted in the retire cycle of a back-invalidation");
+    end
+  endtask
+
+  task automatic case_retire_handover();
+    line_t line;
+    line_t other;
+    way_t  way;
+
+    // The way of a retiring entry passes to its successor with no cycle in
+    // which a lookup of the set sees it unpinned
+    for (int offset = 0; offset < 6; offset++) begin
+      line = make_line(170 + offset, 1700 + offset);
+      other = make_line(178 + offset, 1700 + offset);
+      way = way_t'(line[SET_W+:WAY_W]);
+      way_on[line] = 1'b1;
+      park_on_pin[other] = way;
+      ack_silent[0] = 1'b1;
+      ack_silent[1] = 1'b1;
+      send(0, REQ_READ_SHARED, line);
+      repeat (4) @(negedge clk);
+      send(1, REQ_READ_SHARED, line);
+      retire_then_send(0, line, offset, 2, other);
+      repeat (40) @(negedge clk);
+      if (!first_pinned.exists(other) || !first_pinned[other][way]) begin
+        fail($sformatf("offset %0d: lookup of the set saw way %0d unpinned", offset, way));
+      end
+      ack_silent[1] = 1'b0;
+      if (live_index(line) >= 0) begin
+        schedule(EV_ACK, 1, live_index(line), 1, 0);
+      end
+      wait_idle("way hand-over");
+    end
+  endtask
+
+  task automatic case_retire_reset();
+    line_t line;
+
+    // Reset between the pick and the retire cycle, then a request in the
+    // first cycles after reset
+    for (int offset = 1; offset < 4; offset++) begin
+      line = make_line(180 + offset, 1800 + offset);
+      ack_silent[0] = 1'b1;
+      send(0, REQ_READ_SHARED, line);
+      repeat (40) @(negedge clk);
+      ack_silent[0] = 1'b0;
+      schedule(EV_ACK, 1, live_index(line), 0, 0);
+      repeat (offset) @(negedge clk);
+      rst_n = 1'b0;
+      events.delete();
+      held_snoops.delete();
+      foreach (req_queue[c]) req_queue[c].delete();
+      line_order.delete();
+      foreach (expect_valid[i]) expect_valid[i] = 1'b0;
+      op_pending = 1'b0;
+      handover_q = 1'b0;
+      repeat (2) @(negedge clk);
+      if (tb_cghn_tracker.dut.retire_valid_q || !tracker_idle()) begin
+        fail("tracker not idle in reset");
+      end
+      rst_n = 1'b1;
+      send(1, REQ_READ_UNIQUE, line);
+      wait_idle("request after reset");
+      if (lookup_count[line] != 2) begin
+        fail($sformatf("offset %0d: request after reset did not look up", offset));
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -1445,6 +1735,11 @@ module tb_cghn_tracker_env
     response_count        = 0;
     last_retire_cycle     = 0;
     internal_retire_cycle = 0;
+    seen_link_pick        = 0;
+    seen_link_retire      = 0;
+    seen_retry_retire     = 0;
+    seen_admit_noted      = 0;
+    handover_q            = 1'b0;
     op_pending            = 1'b0;
     spawn_last            = 1'b0;
     rsp_ready_percent     = 70;
@@ -1490,6 +1785,12 @@ module tb_cghn_tracker_env
     case_fenced_owner();
     case_timeout();
     case_bad_ack();
+    case_retire_line();
+    case_retire_set();
+    case_retire_scrub();
+    case_retire_retry();
+    case_retire_handover();
+    case_retire_reset();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_tracker: %0d errors", errors);

@@ -1,0 +1,89 @@
+// ============================================================================
+// cghn_trk_pick.sv : two-level round-robin pick over tracker entries
+// ============================================================================
+
+module cghn_trk_pick #(
+    parameter int unsigned N = 64
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [        N-1:0] pick_req,
+    input  logic                 pick_advance,
+    output logic [        N-1:0] pick_gnt,
+    output logic [$clog2(N)-1:0] pick_gnt_index
+);
+
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
+  localparam int unsigned GROUPS_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned PADDED = GROUPS * GROUP;
+  localparam int unsigned INDEX_W = $clog2(N);
+
+  if (N <= 2 * GROUP) begin : g_flat
+
+    // A short vector is picked in one level.
+    cghn_rr_arb #(
+        .N(N)
+    ) u_arb (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .arb_req      (pick_req),
+        .arb_advance  (pick_advance),
+        .arb_gnt      (pick_gnt),
+        .arb_gnt_index(pick_gnt_index)
+    );
+
+  end else begin : g_tree
+
+    // A flat round-robin over this many requesters does not fit the clock
+    // behind the entries' request logic. Groups of eight are picked in
+    // parallel, and a second round-robin picks the group, so every
+    // requester still waits at most one turn of each level.
+    logic [          PADDED-1:0]              req_padded;
+    logic [          GROUPS-1:0]              group_req;
+    logic [          GROUPS-1:0]              group_gnt;
+    logic [        GROUPS_W-1:0]              group_index;
+    logic [          GROUPS-1:0][  GROUP-1:0] local_gnt;
+    logic [          GROUPS-1:0][GROUP_W-1:0] local_index;
+    logic [GROUPS_W+GROUP_W-1:0]              index_padded;
+
+    assign req_padded = PADDED'(pick_req);
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign group_req[g] = req_padded[g*GROUP+:GROUP] != '0;
+
+      cghn_rr_arb #(
+          .N(GROUP)
+      ) u_local (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .arb_req      (req_padded[g*GROUP+:GROUP]),
+          .arb_advance  (pick_advance && group_gnt[g]),
+          .arb_gnt      (local_gnt[g]),
+          .arb_gnt_index(local_index[g])
+      );
+
+    end
+
+    for (genvar i = 0; i < N; i++) begin : g_gnt
+      assign pick_gnt[i] = group_gnt[i/GROUP] && local_gnt[i/GROUP][i%GROUP];
+    end
+
+    cghn_rr_arb #(
+        .N(GROUPS)
+    ) u_group (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .arb_req      (group_req),
+        .arb_advance  (pick_advance),
+        .arb_gnt      (group_gnt),
+        .arb_gnt_index(group_index)
+    );
+
+    assign index_padded   = {group_index, local_index[group_index]};
+    assign pick_gnt_index = INDEX_W'(index_padded);
+
+  end
+
+endmodule
