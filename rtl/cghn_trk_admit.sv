@@ -64,16 +64,22 @@ module cghn_trk_admit
   localparam int REQ_W = $clog2(REQ_DEPTH);
 
   logic [REQ_DEPTH-1:0] req_free;
-  logic [REQ_DEPTH-1:0] req_free_next;
+  logic [REQ_DEPTH-1:0] req_free_kept;
+  logic                 req_free_all_valid;
+  logic [    REQ_W-1:0] req_free_all_idx;
+  logic                 req_free_kept_valid;
+  logic [    REQ_W-1:0] req_free_kept_idx;
   logic                 req_free_next_valid;
   logic [    REQ_W-1:0] req_free_next_idx;
   logic                 req_free_valid;
   trk_t                 req_free_idx;
 
-  // The pick is used by index only.
+  // The picks are used by index only.
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *)
-  logic [REQ_DEPTH-1:0] req_free_next_onehot;
+  logic [REQ_DEPTH-1:0] req_free_all_onehot;
+  (* unused *)
+  logic [REQ_DEPTH-1:0] req_free_kept_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The request entry for the next admission is chosen a cycle ahead, so
@@ -211,16 +217,29 @@ module cghn_trk_admit
   assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && walk_ok;
   assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk && probe_ok;
 
-  assign req_free_next = req_free & ~(sel_new ? REQ_DEPTH'(1) << req_free_idx : '0);
+  // Both picks start from registers, and the admission only selects one.
+  assign req_free_kept = req_free & ~({{(REQ_DEPTH - 1) {1'b0}}, 1'b1} << req_free_idx);
 
   cghn_first_one #(
       .N(REQ_DEPTH)
-  ) u_req_free (
-      .first_vector(req_free_next),
-      .first_found (req_free_next_valid),
-      .first_onehot(req_free_next_onehot),
-      .first_index (req_free_next_idx)
+  ) u_req_free_all (
+      .first_vector(req_free),
+      .first_found (req_free_all_valid),
+      .first_onehot(req_free_all_onehot),
+      .first_index (req_free_all_idx)
   );
+
+  cghn_first_one #(
+      .N(REQ_DEPTH)
+  ) u_req_free_kept (
+      .first_vector(req_free_kept),
+      .first_found (req_free_kept_valid),
+      .first_onehot(req_free_kept_onehot),
+      .first_index (req_free_kept_idx)
+  );
+
+  assign req_free_next_valid = sel_new ? req_free_kept_valid : req_free_all_valid;
+  assign req_free_next_idx   = sel_new ? req_free_kept_idx : req_free_all_idx;
 
   // Every request entry is free after reset, so entry 0 is offered first.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,20 +266,34 @@ module cghn_trk_admit
   // Hazard CAM
   // ==========================================================================
 
-  line_t    lookup_line;
-  set_t     lookup_set;
-  trk_vec_t line_equal;
-  trk_vec_t set_equal;
-  trk_vec_t probe_set_equal;
-  trk_vec_t req_tail_hit;
-  trk_vec_t backinv_tail_hit;
-  trk_vec_t scrub_hit;
-  trk_vec_t pred_hit;
-  way_vec_t lookup_pinned;
-  way_vec_t probe_pinned;
-  logic     lookup_hit;
+  localparam int REQ_W_BITS = $bits(ing_req_t);
 
-  assign lookup_line = sel_replay ? replay_head.line : ing_trk_req[cluster_index].line;
+  logic     [REQ_W_BITS-1:0] new_req_bits;
+  ing_req_t                  new_req;
+  line_t                     lookup_line;
+  set_t                      lookup_set;
+  trk_vec_t                  line_equal;
+  trk_vec_t                  set_equal;
+  trk_vec_t                  probe_set_equal;
+  trk_vec_t                  req_tail_hit;
+  trk_vec_t                  backinv_tail_hit;
+  trk_vec_t                  scrub_hit;
+  trk_vec_t                  pred_hit;
+  way_vec_t                  lookup_pinned;
+  way_vec_t                  probe_pinned;
+  logic                      lookup_hit;
+
+  // The granted head is selected by the one-hot grant, which is ready before
+  // its index.
+  always_comb begin
+    new_req_bits = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      new_req_bits = new_req_bits | ({REQ_W_BITS{cluster_grant[c]}} & REQ_W_BITS'(ing_trk_req[c]));
+    end
+  end
+
+  assign new_req     = ing_req_t'(new_req_bits);
+  assign lookup_line = sel_replay ? replay_head.line : new_req.line;
   assign lookup_set  = line_set(lookup_line);
 
   always_comb begin
@@ -327,7 +360,7 @@ module cghn_trk_admit
       trk_sf_op.kind    = OP_LOOKUP;
       trk_sf_op.trk_idx = sel_replay ? replay_head.trk_idx : req_free_idx;
       trk_sf_op.cluster = sel_replay ? replay_head.cluster : cluster_index;
-      trk_sf_op.req_op  = sel_replay ? replay_head.op : ing_trk_req[cluster_index].op;
+      trk_sf_op.req_op  = sel_replay ? replay_head.op : new_req.op;
       trk_sf_op.line    = lookup_line;
       trk_sf_op.pinned  = lookup_pinned;
     end else if (sel_walk) begin
@@ -360,7 +393,7 @@ module cghn_trk_admit
   assign admit_new_valid = sel_new;
   assign admit_new_idx = req_free_idx;
   assign admit_cluster = cluster_index;
-  assign admit_req = ing_trk_req[cluster_index];
+  assign admit_req = new_req;
   assign admit_replay_valid = sel_replay;
   assign admit_replay_idx = replay_head.trk_idx;
   assign admit_link_valid = (sel_new || sel_replay) && (pred_hit != '0);
