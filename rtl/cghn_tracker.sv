@@ -334,7 +334,7 @@ module cghn_tracker
   assign admit_park_wake = retire_valid_q && (retire_internal || (retire_set == line_set(
       admit_req.line
   )));
-  assign admit_pred_retiring = admit_link_valid && ((admit_link_hit & retire_grant_q) != '0);
+  assign admit_pred_retiring = (admit_link_hit & retire_grant_q) != '0;
   assign admit_idx = admit_new_valid ? admit_new_idx : admit_replay_idx;
   assign admit_mode = admit_pred_retiring ? MODE_WAKE : admit_mode_raw;
 
@@ -343,7 +343,7 @@ module cghn_tracker
     if (retire_succ_valid) begin
       wake_chain[retire_succ_idx] = 1'b1;
     end
-    if (admit_pred_retiring) begin
+    if (admit_link_valid && admit_pred_retiring) begin
       wake_chain[admit_idx] = 1'b1;
     end
   end

@@ -159,41 +159,52 @@ module cghn_trk_admit
   // Candidates
   // ==========================================================================
 
-  cl_vec_t cluster_eligible;
-  cl_vec_t cluster_grant;
-  cl_t     cluster_index;
-  logic    sel_update;
-  logic    sel_clear;
-  logic    sel_replay;
-  logic    sel_new;
-  logic    sel_walk;
-  logic    sel_probe;
-  logic    walk_ok;
-  logic    probe_ok;
-  logic    background_first;
+  localparam int REQ_W_BITS = $bits(ing_req_t);
+
+  logic     [REQ_W_BITS-1:0] new_req_bits;
+  ing_req_t                  new_req;
+  logic                      new_ok;
+  cl_vec_t                   cluster_grant;
+  cl_t                       cluster_index;
+  logic                      sel_update;
+  logic                      sel_clear;
+  logic                      sel_replay;
+  logic                      sel_new;
+  logic                      sel_walk;
+  logic                      sel_probe;
+  logic                      walk_ok;
+  logic                      probe_ok;
+  logic                      background_first;
 
   localparam int BACKGROUND_LIMIT = 8;
   localparam int BACKGROUND_W = $clog2(BACKGROUND_LIMIT + 1);
 
   logic [BACKGROUND_W-1:0] background_wait_q;
 
-  always_comb begin
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      cluster_eligible[c] = ing_trk_req_valid[c] && req_free_valid &&
-          sf_trk_bank_ready[set_bank(line_set(ing_trk_req[c].line))];
-    end
-  end
-
+  // The cluster is chosen among valid heads alone, and its head waits while
+  // its bank is busy. Checking every head's bank first would put the head
+  // data, the bank lookup and the choice ahead of the hazard CAM.
   cghn_rr_arb #(
       .N(N_CLUSTERS)
   ) u_cluster_arb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .arb_req      (cluster_eligible),
+      .arb_req      (ing_trk_req_valid),
       .arb_advance  (sel_new),
       .arb_gnt      (cluster_grant),
       .arb_gnt_index(cluster_index)
   );
+
+  // The granted head is selected by the one-hot grant, which is ready before
+  // its index.
+  always_comb begin
+    new_req_bits = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      new_req_bits = new_req_bits | ({REQ_W_BITS{cluster_grant[c]}} & REQ_W_BITS'(ing_trk_req[c]));
+    end
+  end
+
+  assign new_req = ing_req_t'(new_req_bits);
 
   assign sel_update = upd_valid && sf_trk_bank_ready[set_bank(line_set(upd_data.line))];
   assign sel_clear = !sel_update && scr_trk_clear_valid && sf_trk_bank_ready[set_bank(
@@ -212,8 +223,10 @@ module cghn_trk_admit
   assign background_first = (background_wait_q == BACKGROUND_W'(BACKGROUND_LIMIT))
       && (walk_ok || probe_ok);
 
-  assign sel_new = !sel_update && !sel_clear && !sel_replay && !background_first
-      && (cluster_eligible != '0);
+  assign new_ok = (ing_trk_req_valid != '0) && req_free_valid && sf_trk_bank_ready[set_bank(
+      line_set(new_req.line)
+  )];
+  assign sel_new = !sel_update && !sel_clear && !sel_replay && !background_first && new_ok;
   assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && walk_ok;
   assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk && probe_ok;
 
@@ -266,33 +279,19 @@ module cghn_trk_admit
   // Hazard CAM
   // ==========================================================================
 
-  localparam int REQ_W_BITS = $bits(ing_req_t);
+  line_t    lookup_line;
+  set_t     lookup_set;
+  trk_vec_t line_equal;
+  trk_vec_t set_equal;
+  trk_vec_t probe_set_equal;
+  trk_vec_t req_tail_hit;
+  trk_vec_t backinv_tail_hit;
+  trk_vec_t scrub_hit;
+  trk_vec_t pred_hit;
+  way_vec_t lookup_pinned;
+  way_vec_t probe_pinned;
+  logic     lookup_hit;
 
-  logic     [REQ_W_BITS-1:0] new_req_bits;
-  ing_req_t                  new_req;
-  line_t                     lookup_line;
-  set_t                      lookup_set;
-  trk_vec_t                  line_equal;
-  trk_vec_t                  set_equal;
-  trk_vec_t                  probe_set_equal;
-  trk_vec_t                  req_tail_hit;
-  trk_vec_t                  backinv_tail_hit;
-  trk_vec_t                  scrub_hit;
-  trk_vec_t                  pred_hit;
-  way_vec_t                  lookup_pinned;
-  way_vec_t                  probe_pinned;
-  logic                      lookup_hit;
-
-  // The granted head is selected by the one-hot grant, which is ready before
-  // its index.
-  always_comb begin
-    new_req_bits = '0;
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      new_req_bits = new_req_bits | ({REQ_W_BITS{cluster_grant[c]}} & REQ_W_BITS'(ing_trk_req[c]));
-    end
-  end
-
-  assign new_req     = ing_req_t'(new_req_bits);
   assign lookup_line = sel_replay ? replay_head.line : new_req.line;
   assign lookup_set  = line_set(lookup_line);
 
@@ -311,8 +310,10 @@ module cghn_trk_admit
   end
 
   // A replay is the head of its own chain, so it compares with internal
-  // entries only and never with itself or its followers.
-  assign pred_hit = (sel_new && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
+  // entries only and never with itself or its followers. The choice uses
+  // the early replay select, because the result only counts for an
+  // admission.
+  assign pred_hit = (!sel_replay && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
 
   always_comb begin
     lookup_pinned = '0;

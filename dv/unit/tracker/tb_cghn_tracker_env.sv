@@ -536,7 +536,7 @@ module tb_cghn_tracker_env
           && ((tb_cghn_tracker.dut.admit_link_hit & tb_cghn_tracker.dut.retire_pick) != '0)) begin
         seen_link_pick++;
       end
-      if (tb_cghn_tracker.dut.admit_pred_retiring) begin
+      if (tb_cghn_tracker.dut.admit_link_valid && tb_cghn_tracker.dut.admit_pred_retiring) begin
         seen_link_retire++;
       end
       if (tb_cghn_tracker.dut.retry_q && tb_cghn_tracker.dut.retry_claim_retiring
