@@ -134,7 +134,9 @@ kept for back-invalidations and scrub queries, and at most a quarter of those
 compares the line with every live entry and the set with every scrub lock. A
 hit puts the new entry at the tail of that line's wait chain, or parks it
 behind the scrub lock. The replay queue beats new requests at admission, and
-new requests are admitted round-robin over clusters. The request entry for
+new requests are admitted round-robin over the clusters with a request
+waiting. The chosen request waits while its bank is busy, so that the choice
+does not depend on the bank lookup of every cluster. The request entry for
 the next admission is chosen a cycle ahead, so an entry freed in one cycle
 can be taken from the cycle after. A lookup that cannot allocate parks and
 is woken by the next retirement on its set or the next retirement of an
