@@ -59,8 +59,9 @@ Cycle  Stage     Work
 1      check     parity, opcode, offset, quarter, fence, ID in use, FIFO write
 2      admit     op arbiter, entry allocation, hazard CAM, array address to the macro
 3      read      array data, tag compare on every way, bypass select, write-table compare
-4      decide    protocol table, victim choice, new set value, AR output register loaded
-5      issue     ``arvalid`` high
+4      decide    protocol table, victim choice, new set value, memory read to the AR
+                 register, decision register loaded
+5      write     set written, decision and spawns to the tracker, ``arvalid`` high
 =====  ========  ===================================================================
 
 Under load a request also waits in its cluster FIFO for admission. The
@@ -85,7 +86,7 @@ Message                            Handshake    Meaning
 =================================  ===========  ===========================================================
 ``ing_trk_req``                    valid/ready  head of a cluster's request FIFO, popped at admission
 ``trk_sf_op``                      bank ready   one snoop filter op a cycle, only into a bank that is ready
-``sf_trk_dec``                     event        decide result of an op, in its decide cycle
+``sf_trk_dec``                     event        decide result of an op, in the cycle after its decide cycle
 ``sf_trk_backinv``                 event        back-invalidation spawned into the offered internal entry
 ``sf_scr_scrub``                   event        scrub transaction spawned into the offered internal entry
 ``sf_mem_rd``                      event        memory read from the decide stage, loads the AR register
@@ -104,26 +105,167 @@ Message                            Handshake    Meaning
 
 Each of the four banks holds SF_SETS/4 rows, and a row is one whole set of
 SF_WAYS entries (32 bits each at the default: 2 state, 21 tag, 6 presence,
-3 owner). A separate one-port array holds one not-recently-used bit per way.
-Both are one-port without a write mask, so every op reads the whole set and
-writes the whole set, taking a read slot and a later write slot of its bank.
+3 owner). A separate one-port array holds one touched bit per way. Both are
+one-port without a write mask, so every op reads the whole set and writes
+the whole set, taking a read slot and a later write slot of its bank.
 
 The tracker's op arbiter issues at most one op a cycle, in the priority order
 update, replay, new request, fence walk, scrub probe, and skips a candidate
 whose bank has no free slot. A fence walk or scrub probe that has waited eight
 cycles goes ahead of new requests, so that steady request traffic cannot hold
 background work off. The init walk runs inside the snoop filter before
-any other op. Because the read of an op may come before the write of an
-older op to the same set, the decide stage takes the newest set value from
-the ops ahead of it in the pipe. Back-to-back ops on one set therefore need
-no stall.
+any other op.
+
+An op passes the four stages below. The suffix names the stage in signal
+names.
+
+======  ======  ===============================================================
+Stage   Suffix  Work
+======  ======  ===============================================================
+issue   ``_i``  bank read of the set and its touched bits
+read    ``_r``  array data, bypass from the write stage, tag compare
+decide  ``_d``  bypass from the write stage, protocol table, victim choice, new
+                set and touched bits, memory read, decision register loaded
+write   ``_w``  bank write, decision and spawns leave the filter
+======  ======  ===============================================================
+
+Because the read of an op may come before the write of an older op to the
+same set, the newest set value is taken from the op in the write stage, in
+the read stage and again in the decide stage. The whole read-modify-write of
+a set is done in the decide cycle, so back-to-back ops on one set need no
+stall.
+
+The decide stage's results for the other units are registered and leave the
+filter in the write stage: the decision, the back-invalidation and scrub
+spawns, the deferred probe, the walk acknowledge and the back-invalidation
+event. The register keeps the tracker's entry update and the event counter
+out of the decide cycle. The memory read alone leaves in the decide stage
+and loads the AR register, so that the miss latency is not lengthened. The
+tracker sees the decision of such a read one cycle after the read, and the
+read cannot complete before the entry has entered its run phase.
 
 A lookup records its set and way at the decide stage, and that way stays
 pinned until the transaction retires. The tracker passes the pinned ways of
-a set with every op, and the decide stage adds the ways held by older ops in
-the pipe. Back-invalidation and scrub entries are created in the decide
-stage, so every op there also compares its line with lines claimed by older
-ops in the pipe and is retried behind the claimer on a match.
+a set with every op, taken at issue, and shows a decision from the second
+cycle after its decide cycle. An op therefore adds the ways held by older ops
+that decided in its issue cycle or later. Those ops are in the write stage
+while it is in the read or the decide stage, and their held ways are merged
+there. An op that decided in the cycle before the issue cycle writes its bank
+in the issue cycle, so no op of its set can be issued then.
+
+Back-invalidation and scrub entries are created from the decide stage, so
+every op there also compares its line with the lines claimed by older ops in
+the write stage and is retried behind the claimer on a match. The same bank
+slot covers the claims that the tracker's hazard CAM does not show yet.
+
+A spawn takes the internal entry that the tracker offers in the decide
+cycle. The tracker allocates that entry at the end of the write stage and
+offers it until then, so the decide stage treats the offer as absent while a
+spawn is in the decision register. A lookup that needs a back-invalidation
+then parks and a scrub probe is deferred, as when no entry is free. The
+spawned entry's retirement wakes the parked lookup.
+
+The touched bit of a way is set by a lookup that hits or installs the way
+and by an update op on it. A scrub probe that spawns its scrub clears every
+touched bit of its set, and a deferred probe leaves them. The victim order
+built on these bits is given in the interface specification (section 8.4).
+Each group is searched from a round-robin pointer, which is shared by all
+sets and moves past the way taken by every allocation and back-invalidation.
+
+4.1 Lost-line table
+-------------------
+
+The lost-line table lists lines whose data was lost when their owner was
+fenced and whose snoop filter way has been given back. It holds
+LOST_ENTRIES entries in flops, each a valid bit, a line number and the
+cluster that owned the line, and sits inside the snoop filter
+(``cghn_sf_lost.sv``).
+
+Every op compares its line with every entry in the read stage, and the
+match is registered into the decide stage beside the tag compare. An entry
+cleared in between no longer counts. A hit makes the protocol table treat the
+line as poisoned, whatever the set holds. The decide stage writes at most one
+entry a cycle, into the lowest free entry, and sees the full and probe-room
+flags as flops computed from the table's next state, so two moves in
+consecutive cycles never take one entry or overfill the table.
+
+A poisoned way moves into the table in two cases:
+
+#. A lookup that must allocate finds no victim, the table is not full, and
+   a poisoned way is not pinned. The lowest such way becomes the victim. Its
+   line goes into the table, and the lookup installs its own entry in the way
+   in the same cycle.
+#. A scrub probe finds a poisoned way that is not pinned, and the table has
+   more than LOST_ENTRIES/4 free entries. The lowest such way is written INV
+   and its line goes into the table. The reserve keeps room for the first
+   case.
+
+Pinned ways are those the tracker sends with the op and those held by older
+ops in the pipe, as for victims. A poisoned OW way can still hold sharers. Its
+move then spawns a back-invalidation of those holders into the offered
+internal entry, with the state given as SC, so the tracker handles it as an
+SC victim. A move that needs a back-invalidation and cannot have one does not
+happen: the lookup parks as for an SC victim, and the probe leaves the way.
+A probe that spawns a back-invalidation spawns no scrub and is reported as
+deferred, so the scrubber probes the set again.
+
+A move claims the moved line like a back-invalidation victim. A lookup of
+that line one op behind compared its line before the entry was written, so
+the claim retries it, and it finds the entry on its next lookup.
+
+A MakeInvalid that hits the table clears the entry at the end of its decide
+cycle. A ``LOST_CLEAR`` write is registered by the register block, compared
+with every entry in the next cycle and clears the match at the end of that
+cycle. Each entry has a shown bit, set when a ``LOST_SELECT`` write copies
+the entry for software and cleared when the entry is filled. The register
+clear matches only entries with the bit set, so a line that was lost a second
+time after software read it is not cleared by the write meant for the first
+loss. A move takes a free entry and a clear only a valid one, so they never
+meet in one entry.
+
+The table also keeps the ``FILTER`` flag of ``LOST_STATUS`` and a pass flag.
+Both are set by a fence, by an update op that poisons its way, and by a probe
+that leaves a poisoned way in its set. The completed probe of set SF_SETS-1
+ends a pass: the ``FILTER`` flag takes the pass flag, or the poison that this
+probe leaves, and the pass flag is cleared.
+
+The signals between the table and the rest of the snoop filter are listed
+below.
+
+==============================  ====  =======  ============================================
+Signal                          Dir   Stage    Meaning
+==============================  ====  =======  ============================================
+``sf_lost_read_valid_r``        in    read     an op is in the read stage
+``sf_lost_read_line_r``         in    read     its line
+``lost_sf_hit_d``               out   decide   the op's line is in the table
+``lost_sf_full_d``              out   decide   every entry is valid
+``lost_sf_probe_room_d``        out   decide   more than LOST_ENTRIES/4 entries are free
+``sf_lost_insert_d``            in    decide   write the moved line into a free entry
+``sf_lost_insert_entry_d``      in    decide   moved line and its owner
+``sf_lost_clear_d``             in    decide   a MakeInvalid removes the entry it hit
+``sf_lost_poison_d``            in    decide   poison was made or left in the snoop filter
+``sf_lost_pass_end_d``          in    decide   completed probe of the last set
+``reg_sf_lost_select``          in    any      entry shown to software
+``reg_sf_lost_copy``            in    any      the register block copies the selected entry
+``reg_sf_lost_clear_valid``     in    any      registered ``LOST_CLEAR`` write
+``reg_sf_lost_clear_line``      in    any      its line
+``sf_reg_lost_status``          out   any      count, full and filter flags
+``sf_reg_lost_entry``           out   any      selected entry
+==============================  ====  =======  ============================================
+
+The read-stage compare is LOST_ENTRIES equality compares of 32 bits on
+flopped inputs. The decide stage gets only flopped hit, full and room bits,
+so the table adds one OR in front of the protocol table's poisoned input.
+The move adds a lowest-one pick over the poisoned and unpinned ways, in
+parallel with the victim tiers, and one way mux behind them. The move and
+the MakeInvalid clear arrive late in the decide cycle, so the table forms the
+possible next counts and flags from flops and the late signals only select
+one, and the lowest free entry loads the moved line every cycle while only
+its valid bit waits for the move. At the default build the table is 16
+entries of 36 bits and 32 equality compares. Synthesis of the snoop filter
+alone at the 3.0 ns clock, with the port delays of the block's constraints
+and before placement, leaves 211 ps on its worst path, which ends at the
+table's count.
 
 5 Tracker ordering and forward progress
 =======================================
@@ -201,7 +343,73 @@ inside each group, and every requester still waits at most one turn of each
 level. Responses are selected by the one-hot grant, because the response
 unit's ready arrives late in the cycle.
 
-6 Data path
+6 Snoop engine
+==============
+
+The snoop engine holds one collection entry for each tracker index and one
+for each way of each scrub row, TRK_DEPTH + INT_DEPTH x SF_WAYS entries in
+all (128 at the default build). A request is taken from its input register
+as soon as its entry is free, whatever the state of its targets, and the
+tracker and scrubber inputs share one take a cycle through a round-robin
+arbiter. The take stores the op, line and way of the snoop in the entry and
+sets a pending bit and an unsent bit for every target that is joined and
+not fenced. A target that is fenced or not joined is completed at once as
+timed out.
+
+Every cluster has its own send port. Each cycle the port picks one entry
+whose unsent bit for that cluster is set, with a round-robin arbiter over
+all entries. When the cluster is joined, not fenced and holds a credit, the
+port builds the SNP flit from the entry through a one-hot AND-OR select,
+loads its output register, takes the credit and clears the unsent bit. No
+port waits for another, and there is no snoop FIFO, so a cluster that holds
+back its credits delays only its own snoops. An unsent snoop waits at most
+one send for every other entry with a snoop for the same cluster.
+
+An answer is accepted from a target that is still pending and whose snoop
+has left, if it is legal for the op. Anything else is refused and logged.
+A target that is fenced or leaves has its pending and unsent bits cleared
+and counts as timed out. Each port ages its credit wait on the fence unit's
+tick while it has a snoop to send and no credit, and restarts the age
+whenever a credit is there. Each entry ages its answer wait once its snoop
+has left to every target. Either age reaching its end raises the cluster's
+timeout, which fences it. An entry whose pending bits are all clear reports
+its merged result. Tracker and scrub results leave on their own outputs,
+one entry a cycle each.
+
+The storage and selection of the send ports at the default build are given
+below.
+
+===========================  ==================================================
+Item                         Size
+===========================  ==================================================
+payload store                line, op and way of 64 tracker entries, line of
+                             64 scrub entries
+unsent bits                  128 entries by 6 clusters
+pick                         one 128-input round-robin arbiter per cluster
+flit select                  one 128-input AND-OR per cluster
+===========================  ==================================================
+
+7 Scrubber
+==========
+
+The scrubber walks the sets in order, one probe at a time. A probe takes an
+internal tracker entry and a scrub slot, and the snoop filter answers it
+with the ways whose holders are to be queried. The scrubber sends one
+SnpQuery request per way, collects the results in its slot, sends one clear
+op with the presence bits of every target that answered I, and then frees
+the entry.
+
+The interval counter runs freely while the scrubber is enabled and makes a
+probe due at the end of every interval. Up to four due probes are kept. A
+probe is issued whenever one is due, no probe is outstanding, the previous
+scrub has sent all of its queries and a slot is free. A probe that the
+snoop filter defers stays due, and the next probe of the same set waits for
+the end of the next interval, so that a set that keeps being deferred takes
+no more than one op slot an interval. The probe rate therefore holds at the
+programmed interval under load, as long as fewer than half the probes are
+deferred. Every deferral is counted in ``CNT_DEFERRED``.
+
+8 Data path
 ===========
 
 The data buffer has one bank per beat, each a 1R1W array of TRK_DEPTH lines
@@ -224,7 +432,7 @@ AXI R and AXI W              0.43 beats per cycle    1 beat per cycle each
 tracker entries              about 22                56
 ===========================  ======================  ======================
 
-7 Physical plan
+9 Physical plan
 ===============
 
 The default build uses eight ``fakeram7_256x256``, four ``fakeram_512x8``

@@ -80,6 +80,7 @@ module cghn_top
   // ==========================================================================
 
   cl_vec_t                         fen_all_active;
+  cl_vec_t                         fen_all_ack_next;
   cl_vec_t                         fen_all_join;
   cl_vec_t                         ing_trk_req_valid;
   ing_req_t                        ing_trk_req                [N_CLUSTERS];
@@ -169,6 +170,12 @@ module cghn_top
   logic                            sf_mem_rd_valid;
   mem_req_t                        sf_mem_rd;
   logic                            sf_reg_backinv_event;
+  lost_select_t                    reg_sf_lost_select;
+  logic                            reg_sf_lost_copy;
+  logic                            reg_sf_lost_clear_valid;
+  line_t                           reg_sf_lost_clear_line;
+  lost_status_t                    sf_reg_lost_status;
+  lost_entry_t                     sf_reg_lost_entry;
   logic                            scr_snp_req_valid;
   snp_req_t                        scr_snp_req;
   logic                            snp_scr_req_ready;
@@ -181,6 +188,7 @@ module cghn_top
   logic                            reg_scr_enable;
   logic            [         15:0] reg_scr_interval;
   logic                            scr_reg_probe_event;
+  logic                            scr_reg_deferred_event;
   logic            [          7:0] scr_reg_clear_count;
   logic                            mem_dbuf_wr_valid;
   dbuf_wr_t                        mem_dbuf_wr;
@@ -371,7 +379,13 @@ module cghn_top
       .mem_sf_wr_hit (mem_sf_wr_hit),
       .sf_mem_rd_valid (sf_mem_rd_valid),
       .sf_mem_rd (sf_mem_rd),
-      .sf_reg_backinv_event (sf_reg_backinv_event)
+      .sf_reg_backinv_event (sf_reg_backinv_event),
+      .reg_sf_lost_select (reg_sf_lost_select),
+      .reg_sf_lost_copy (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid (reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status (sf_reg_lost_status),
+      .sf_reg_lost_entry (sf_reg_lost_entry)
   );
 
   cghn_snoop u_snoop (
@@ -394,6 +408,7 @@ module cghn_top
       .snp_scr_result_valid (snp_scr_result_valid),
       .snp_scr_result (snp_scr_result),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -425,6 +440,7 @@ module cghn_top
       .scr_trk_done_valid (scr_trk_done_valid),
       .scr_trk_done_idx (scr_trk_done_idx),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count)
   );
 
@@ -541,6 +557,7 @@ module cghn_top
       .hn_cl_dat_flit (hn_cl_dat_flit),
       .cl_hn_dat_credit (cl_hn_dat_credit),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -554,6 +571,7 @@ module cghn_top
       .hn_cl_coh_ack (hn_cl_coh_ack),
       .sf_all_init_done (sf_all_init_done),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -621,8 +639,15 @@ module cghn_top
       .fen_reg_fence_event (fen_reg_fence_event),
       .sf_reg_backinv_event (sf_reg_backinv_event),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count),
-      .mem_reg_bresp_error_event (mem_reg_bresp_error_event)
+      .mem_reg_bresp_error_event (mem_reg_bresp_error_event),
+      .reg_sf_lost_select (reg_sf_lost_select),
+      .reg_sf_lost_copy (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid (reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status (sf_reg_lost_status),
+      .sf_reg_lost_entry (sf_reg_lost_entry)
   );
 
 endmodule

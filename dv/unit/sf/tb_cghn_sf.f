@@ -17,6 +17,7 @@ rtl/cghn_sf_way.sv
 rtl/cghn_sf_victim.sv
 rtl/cghn_sf_table.sv
 rtl/cghn_sf_update.sv
+rtl/cghn_sf_lost.sv
 rtl/cghn_sf_decide.sv
 rtl/cghn_sf.sv
 rtl/assert/cghn_fifo_chk.sv
@@ -27,4 +28,6 @@ rtl/assert/cghn_ram_1r1w_chk.sv
 rtl/assert/cghn_prim_bind.sv
 rtl/assert/cghn_sf_chk.sv
 rtl/assert/cghn_sf_bind.sv
+rtl/assert/cghn_sf_lost_chk.sv
+rtl/assert/cghn_sf_lost_bind.sv
 dv/unit/sf/tb_cghn_sf.sv

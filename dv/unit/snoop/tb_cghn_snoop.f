@@ -9,6 +9,7 @@ rtl/prim/cghn_credit.sv
 rtl/prim/cghn_credit_sat.sv
 rtl/prim/cghn_ram_1p.sv
 rtl/prim/cghn_ram_1r1w.sv
+rtl/cghn_rsp_age.sv
 rtl/cghn_snp_entry.sv
 rtl/cghn_snp_port.sv
 rtl/cghn_snp_synd.sv
