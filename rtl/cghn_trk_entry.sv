@@ -221,6 +221,7 @@ module cghn_trk_entry
   logic        flush_done_hit;
   logic        scrub_done_hit;
   logic        park_wake_now;
+  logic        admit_wake_now;
 
   assign dec_hit = sf_trk_dec_valid && (sf_trk_dec.trk_idx == ME);
   assign dec_lookup = dec_hit && (sf_trk_dec.kind == OP_LOOKUP) && (entry_q.phase == PH_LOOKUP);
@@ -234,6 +235,11 @@ module cghn_trk_entry
   assign scrub_done_hit = scr_trk_done_valid && (scr_trk_done_idx == ME) && run;
   assign park_wake_now = retire_valid && (retire_internal || (retire_set == line_set(
       entry_q.line
+  )));
+  // The pinned ways and scrub locks seen at admission still include an entry
+  // that retires in the same cycle, so that retirement counts as a wake-up.
+  assign admit_wake_now = retire_valid && (retire_internal || (retire_set == line_set(
+      admit_req.line
   )));
 
   always_comb begin
@@ -386,9 +392,11 @@ module cghn_trk_entry
       if (admit_mode == MODE_CHAIN) begin
         entry_d.phase = PH_CHAIN;
       end else if (admit_mode == MODE_PARK) begin
-        entry_d.phase = PH_PARK;
+        entry_d.phase = admit_wake_now ? PH_WAKE : PH_PARK;
       end else if (admit_mode == MODE_WAKE) begin
         entry_d.phase = PH_WAKE;
+      end else begin
+        entry_d.wake_seen = admit_wake_now;
       end
     end
 
@@ -463,7 +471,10 @@ module cghn_trk_entry
             MODE_CHAIN: entry_d.phase = PH_CHAIN;
             MODE_PARK:  entry_d.phase = park_wake_now ? PH_WAKE : PH_PARK;
             MODE_WAKE:  entry_d.phase = PH_WAKE;
-            default:    entry_d.phase = PH_LOOKUP;
+            default: begin
+              entry_d.phase     = PH_LOOKUP;
+              entry_d.wake_seen = park_wake_now;
+            end
           endcase
         end
       end

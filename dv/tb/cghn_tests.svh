@@ -1582,6 +1582,7 @@
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
       "stale_bits":                    test_stale_bits();
       "case_hang_inherited_way":       test_case_hang_inherited_way();
+      "case_hang_admit_wake":          test_case_hang_admit_wake();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -67,3 +67,63 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Wake-up at admission
+  // ==========================================================================
+
+  localparam int ADMIT_WAKE_ATTEMPTS = 40;
+  localparam int ADMIT_WAKE_FIRST_SET = 40;
+
+  // A read of B is admitted while the read of A holds the only healthy way
+  // of the set, so B parks and the retirement of A must wake it. The gap
+  // between the two reads is swept over the life of A, so that A retires in
+  // the admission cycle of B in one of the attempts.
+  task automatic test_case_hang_admit_wake();
+    int        fenced;
+    int        owner;
+    int        ticket;
+    fenced = last_cluster();
+    owner  = 0;
+    need_clusters(2);
+    reg_write(REG_TIMEOUT, 32'd256);
+    u_mem.fixed_latency = 1'b1;
+    u_mem.fixed_cycles  = 8;
+    join_clusters(CL_ALL);
+
+    // Every way but the first tag's poisoned in each set
+    cl[fenced].cache_lines = ADMIT_WAKE_ATTEMPTS * SF_WAYS;
+    for (int attempt = 0; attempt < ADMIT_WAKE_ATTEMPTS; attempt++) begin
+      for (int tag = 1; tag < SF_WAYS; tag++) begin
+        do_request(fenced, REQ_READ_UNIQUE, line_at(ADMIT_WAKE_FIRST_SET + attempt, tag), END_DATA,
+                   GRANT_UC, 1'b1);
+      end
+    end
+    cl[fenced].silent = 1'b1;
+    ticket = cl[owner].read_shared(line_at(ADMIT_WAKE_FIRST_SET, 1));
+    wait_done(owner, ticket);
+    expect_result(owner, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(fenced);
+    wait_walk_done();
+
+    cl[owner].cache_lines = 2 * ADMIT_WAKE_ATTEMPTS;
+    for (int attempt = 0; attempt < ADMIT_WAKE_ATTEMPTS; attempt++) begin
+      line_key_t line_a;
+      line_key_t line_b;
+      int        read_a;
+      int        read_b;
+      line_a = line_at(ADMIT_WAKE_FIRST_SET + attempt, 0);
+      line_b = line_at(ADMIT_WAKE_FIRST_SET + attempt, SF_WAYS);
+      read_a = cl[owner].read_shared(line_a);
+      cycles(attempt);
+      read_b = cl[owner].read_shared(line_b);
+      wait_done(owner, read_a);
+      wait_done(owner, read_b);
+      expect_result(owner, read_a, END_DATA, GRANT_UC);
+      expect_result(owner, read_b, END_DATA, GRANT_UC);
+      wait_idle(all_but(fenced));
+    end
+    wait_quiet();
+    pass();
+  endtask
+
