@@ -1583,6 +1583,7 @@
       "stale_bits":                    test_stale_bits();
       "case_hang_inherited_way":       test_case_hang_inherited_way();
       "case_hang_admit_wake":          test_case_hang_admit_wake();
+      "hang_one_set_owned":            test_hang_one_set_owned();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -127,3 +127,28 @@
     pass();
   endtask
 
+  // ==========================================================================
+  // One set under owned victims
+  // ==========================================================================
+
+  // Every cluster stores to lines of one set and answers snoops slowly, so
+  // that owned victims are back-invalidated while their lines are asked for
+  // again and the internal entries stay at their per-cluster quota.
+  task automatic test_hang_one_set_owned();
+    pool.delete();
+    for (int tag = 0; tag < 2 * SF_WAYS; tag++) pool.push_back(line_at(77, tag));
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      cl[c].pool            = pool;
+      cl[c].issue_pct       = 50;
+      cl[c].store_pct       = 70;
+      cl[c].cache_lines     = SF_WAYS;
+      cl[c].snoop_delay_min = 10;
+      cl[c].snoop_delay_max = 60;
+    end
+    join_clusters(CL_ALL);
+    random_setup(400);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    if (cov_count[EV_BACK_INVALIDATION] == 0) fail("no back-invalidation seen");
+    pass();
+  endtask
