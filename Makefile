@@ -417,7 +417,7 @@ define test_summary
 endef
 
 # A full run needs the top-level list, and a named run needs a match.
-top_list_error = $(if $(TEST),$(if $(UNIT_TESTS)$(TOP_RUNS),,no test matches \
+top_list_error = $(if $(TEST),$(if $(strip $(UNIT_TESTS)$(TOP_RUNS)),,no test matches \
                    TEST=$(TEST)),$(if $(wildcard $(TOP_TESTS)),,$(TOP_TESTS) \
                    is missing))
 
