@@ -13,7 +13,7 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 
 include tools/tools.mk
 
-.PHONY: help ci lint lint-parts test test-unit test-top coverage formal elab \
+.PHONY: help ci lint lint-parts test test-unit test-top regress coverage formal elab \
         elab-parts synth pnr model measure coverage-report mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
@@ -79,6 +79,7 @@ help:
 	@echo "make test          unit and top-level tests in both simulators"
 	@echo "make test-unit     unit testbenches only"
 	@echo "make test-top      top-level tests only"
+	@echo "make regress       random tests on many seeds, outside CI"
 	@echo "make coverage      line, branch and cover-point coverage of the RTL"
 	@echo "make formal        formal proofs"
 	@echo "make elab          synthesis lint of every shipped build"
@@ -228,13 +229,17 @@ KNOWN_FAIL   := dv/tests/known_fail.list
 # Names of the known failures, one a line
 KNOWN_NAMES   = sed 's/\#.*//' $(KNOWN_FAIL) 2>/dev/null | awk 'NF { print $$1 }'
 
-# One run a line of the test list, named test.build.seed
+# One run a line of the test list, named test.build.seed. A seed range
+# (first-last) gives one run a seed.
 TOP_RUNS := $(shell awk ' \
   { sub(/#.*/, "") } \
   NF == 0 { next } \
-  NF > 3 || $$2 !~ /^[0-9]+$$/ || ($$3 != "" && $$3 !~ /^(default|min|mid|max)$$/) \
+  { first = $$2; last = $$2; if (split($$2, range, "-") == 2) { first = range[1]; last = range[2] } } \
+  NF > 3 || $$2 !~ /^[0-9]+(-[0-9]+)?$$/ || first + 0 > last + 0 \
+    || ($$3 != "" && $$3 !~ /^(default|min|mid|max)$$/) \
     { print "unparsed-line-" NR ".default.0"; next } \
-  { print $$1 "." ($$3 == "" ? "default" : $$3) "." $$2 }' $(TOP_TESTS) 2>/dev/null)
+  { for (seed = first + 0; seed <= last + 0; seed++) \
+      print $$1 "." ($$3 == "" ? "default" : $$3) "." seed }' $(TOP_TESTS) 2>/dev/null)
 
 run_test_name = $(firstword $(subst ., ,$1))
 run_build     = $(word 2,$(subst ., ,$1))
@@ -429,6 +434,18 @@ test-unit: $(UNIT_RESULTS)
 
 test-top: $(TOP_RESULTS)
 	$(call test_summary,$^,$(top_list_error))
+
+# ============================================================================
+# Seed sweep
+# ============================================================================
+
+# The random tests on many seeds at every build, outside CI. The sweep list
+# has the form of the top-level list and is run by the same rules.
+REGRESS_TESTS := dv/tests/regress.list
+REGRESS_SIMS  ?= verilator
+
+regress:
+	@$(MAKE) test-top TOP_TESTS=$(REGRESS_TESTS) SIMS="$(REGRESS_SIMS)"
 
 # ============================================================================
 # Coverage
