@@ -24,6 +24,7 @@ module cghn_rsp_datq
     output dat_flit_t hn_cl_dat_flit,
     input  logic      cl_hn_dat_credit,
     input  logic      fen_rsp_active,
+    input  logic      fen_rsp_ack_next,
     input  logic      fen_rsp_join,
     input  logic      fen_all_tick,
     output logic      rsp_fen_timeout,
@@ -36,8 +37,6 @@ module cghn_rsp_datq
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned CREDIT_COUNT_W = $clog2(DN_CREDIT_MAX + 1);
-  localparam logic [CREDIT_COUNT_W-1:0] CREDIT_FULL = CREDIT_COUNT_W'(DN_CREDIT_MAX);
   localparam beat_t LAST_BEAT = beat_t'(BEATS - 1);
 
   typedef struct packed {
@@ -56,19 +55,18 @@ module cghn_rsp_datq
     logic   final_resp;
   } beat_header_t;
 
-  logic                              head_valid;
-  dat_entry_t                        head;
-  logic                              head_pop;
-  beat_t                             beat_q;
-  logic                              read_s0;
-  logic                              drop_s0;
-  beat_header_t                      header_s1;
-  dat_flit_t                         flit_s1;
-  logic                              credit_avail;
-  logic         [CREDIT_COUNT_W-1:0] credit_count;
+  logic                       head_valid;
+  dat_entry_t                 head;
+  logic                       head_pop;
+  beat_t                      beat_q;
+  logic                       read_s0;
+  logic                       drop_s0;
+  beat_header_t               header_s1;
+  dat_flit_t                  flit_s1;
+  logic                       credit_avail;
   // Occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic         [       COUNT_W-1:0] count;
+  (* unused *)logic         [COUNT_W-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -141,12 +139,12 @@ module cghn_rsp_datq
     flit_s1.parity = ^{flit_s1.txn_id, flit_s1.trk_idx, flit_s1.beat, flit_s1.grant};
   end
 
-  // A beat whose cluster left coherency while it was read is discarded
+  // A beat whose cluster leaves coherency while it is read is discarded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hn_cl_dat_valid <= 1'b0;
     end else begin
-      hn_cl_dat_valid <= dbuf_rsp_rd_data_valid && fen_rsp_active;
+      hn_cl_dat_valid <= dbuf_rsp_rd_data_valid && fen_rsp_ack_next;
     end
   end
 
@@ -191,15 +189,14 @@ module cghn_rsp_datq
   // Credits and timeout
   // ==========================================================================
 
-  cghn_credit #(
+  cghn_credit_sat #(
       .MAX(DN_CREDIT_MAX)
   ) u_credit (
       .clk          (clk),
       .rst_n        (rst_n),
       .credit_clear (!fen_rsp_active || fen_rsp_join),
-      .credit_return(cl_hn_dat_credit && (read_s0 || (credit_count != CREDIT_FULL))),
+      .credit_return(cl_hn_dat_credit),
       .credit_take  (read_s0),
-      .credit_count (credit_count),
       .credit_avail (credit_avail)
   );
 

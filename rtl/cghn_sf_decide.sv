@@ -13,20 +13,22 @@ module cghn_sf_decide
     input  sf_op_t       decide_op_d,
     /* verilator lint_on UNUSEDSIGNAL */
     input  sf_set_t      decide_set_d,
-    input  way_vec_t     decide_age_d,
+    input  way_vec_t     decide_touched_d,
     input  way_vec_t     decide_tag_equal_d,
     input  way_vec_t     decide_pinned_d,
     input  logic         decide_claimed_d,
     input  logic         decide_wr_pending_d,
+    input  logic         decide_int_offer_d,
     input  cl_vec_t      fen_all_fenced,
-    input  logic         trk_sf_int_valid,
     input  trk_t         trk_sf_int_idx,
     input  cl_vec_t      trk_sf_int_quota_ok,
+    input  logic         lost_sf_hit_d,
+    input  logic         lost_sf_full_d,
+    input  logic         lost_sf_probe_room_d,
     output sf_set_t      decide_new_set_d,
-    output way_vec_t     decide_new_age_d,
+    output way_vec_t     decide_new_touched_d,
     output way_vec_t     decide_held_ways_d,
-    output logic         decide_install_d,
-    output way_t         decide_install_way_d,
+    output way_vec_t     decide_install_ways_d,
     output logic         decide_victim_claim_d,
     output tag_t         decide_victim_tag_d,
     output logic         decide_set_claim_d,
@@ -40,7 +42,11 @@ module cghn_sf_decide
     output logic         sf_fen_walk_ack,
     output logic         sf_mem_rd_valid,
     output mem_req_t     sf_mem_rd,
-    output logic         sf_reg_backinv_event
+    output logic         sf_lost_insert_d,
+    output lost_line_t   sf_lost_insert_entry_d,
+    output logic         sf_lost_clear_d,
+    output logic         sf_lost_poison_d,
+    output logic         sf_lost_pass_end_d
 );
 
   // ==========================================================================
@@ -102,23 +108,44 @@ module cghn_sf_decide
   way_vec_t  hit_ways;
   logic      hit;
   way_t      hit_way;
-  way_t      select_way;
+  way_vec_t  op_way_onehot;
+  way_vec_t  select_ways;
   sf_entry_t select_entry;
+  cl_vec_t   select_holders;
+  logic      select_poisoned;
+  // A line hits at most one way, so the pick's one-hot copy is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)way_vec_t  hit_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic way_t encode_way(way_vec_t ways);
-    encode_way = '0;
+  assign hit_ways = decide_tag_equal_d & way_valid;
+
+  cghn_first_one #(
+      .N(SF_WAYS)
+  ) u_hit_index (
+      .first_vector(hit_ways),
+      .first_found (hit),
+      .first_onehot(hit_onehot),
+      .first_index (hit_way)
+  );
+
+  // The entry is selected by one-hot vectors, which keeps an index encode
+  // and decode off the read-modify-write loop.
+  assign op_way_onehot = way_vec_t'(1) << decide_op_d.way;
+  assign select_ways   = (decide_op_d.kind == OP_UPDATE) ? op_way_onehot : hit_ways;
+
+  always_comb begin
+    select_entry    = '0;
+    select_holders  = '0;
+    select_poisoned = 1'b0;
     for (int w = 0; w < SF_WAYS; w++) begin
-      if (ways[w]) begin
-        encode_way = encode_way | way_t'(w);
+      if (select_ways[w]) begin
+        select_entry    = select_entry | decide_set_d[w];
+        select_holders  = select_holders | way_holders[w];
+        select_poisoned = select_poisoned | way_poisoned[w];
       end
     end
-  endfunction
-
-  assign hit_ways     = decide_tag_equal_d & way_valid;
-  assign hit          = hit_ways != '0;
-  assign hit_way      = encode_way(hit_ways);
-  assign select_way   = (decide_op_d.kind == OP_UPDATE) ? decide_op_d.way : hit_way;
-  assign select_entry = decide_set_d[select_way];
+  end
 
   // ==========================================================================
   // Protocol table
@@ -151,6 +178,7 @@ module cghn_sf_decide
       .table_hit             (hit),
       .table_entry           (select_entry),
       .table_fenced          (fen_all_fenced),
+      .table_lost            (lost_sf_hit_d),
       .table_poison          (table_poison),
       .table_illegal         (table_illegal),
       .table_allocate        (table_allocate),
@@ -176,14 +204,16 @@ module cghn_sf_decide
   // Victim and back-invalidation
   // ==========================================================================
 
-  logic    victim_found;
-  way_t    victim_way;
-  logic    victim_set_full;
-  logic    victim_owned;
-  logic    victim_shared;
-  cl_vec_t victim_holders;
-  logic    victim_taken;
-  logic    internal_ok;
+  logic      victim_found;
+  way_vec_t  victim_onehot;
+  way_t      victim_way;
+  logic      victim_set_full;
+  logic      victim_owned;
+  logic      victim_shared;
+  cl_vec_t   victim_holders;
+  sf_entry_t victim_entry;
+  logic      victim_taken;
+  logic      internal_ok;
 
   cghn_sf_victim u_victim (
       .clk            (clk),
@@ -193,18 +223,80 @@ module cghn_sf_decide
       .victim_uq      (way_uq),
       .victim_ow      (way_ow),
       .victim_poisoned(way_poisoned),
-      .victim_recent  (decide_age_d),
+      .victim_touched (decide_touched_d),
       .victim_pinned  (decide_pinned_d),
       .victim_advance (victim_taken),
       .victim_found   (victim_found),
+      .victim_onehot  (victim_onehot),
       .victim_way     (victim_way),
       .victim_set_full(victim_set_full)
   );
 
-  assign victim_owned   = way_uq[victim_way] || way_ow[victim_way];
-  assign victim_shared  = way_sc[victim_way];
-  assign victim_holders = way_holders[victim_way];
-  assign internal_ok    = trk_sf_int_valid && (victim_holders & ~trk_sf_int_quota_ok) == '0;
+  always_comb begin
+    victim_holders = '0;
+    victim_entry   = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (victim_onehot[w]) begin
+        victim_holders = victim_holders | way_holders[w];
+        victim_entry   = victim_entry | decide_set_d[w];
+      end
+    end
+  end
+
+  assign victim_owned  = (victim_onehot & (way_uq | way_ow)) != '0;
+  assign victim_shared = (victim_onehot & way_sc) != '0;
+  assign internal_ok   = decide_int_offer_d && (victim_holders & ~trk_sf_int_quota_ok) == '0;
+
+  // ==========================================================================
+  // Move into the lost-line table
+  // ==========================================================================
+
+  // A poisoned way that no transaction pins can give its line to the lost-line
+  // table. Holders left on it are back-invalidated as for an SC victim.
+  way_vec_t movable_ways;
+  way_vec_t move_onehot;
+  logic     move_found;
+  way_t     move_way;
+  cl_vec_t  move_holders;
+  tag_t     move_tag;
+  cl_t      move_owner;
+  logic     move_backinv;
+  logic     move_internal_ok;
+  logic     lookup_move;
+  logic     probe_move;
+  logic     move_taken;
+  logic     move_select;
+  way_vec_t alloc_onehot;
+  way_t     alloc_way;
+  cl_vec_t  alloc_holders;
+  tag_t     alloc_tag;
+  cl_t      alloc_owner;
+  assign movable_ways = way_poisoned & ~decide_pinned_d;
+
+  cghn_first_one #(
+      .N(SF_WAYS)
+  ) u_move (
+      .first_vector(movable_ways),
+      .first_found (move_found),
+      .first_onehot(move_onehot),
+      .first_index (move_way)
+  );
+
+  always_comb begin
+    move_holders = '0;
+    move_tag     = '0;
+    move_owner   = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (move_onehot[w]) begin
+        move_holders = move_holders | way_holders[w];
+        move_tag     = move_tag | decide_set_d[w].tag;
+        move_owner   = move_owner | decide_set_d[w].owner;
+      end
+    end
+  end
+
+  assign move_backinv     = move_holders != '0;
+  assign move_internal_ok = decide_int_offer_d && (move_holders & ~trk_sf_int_quota_ok) == '0;
 
   // ==========================================================================
   // Lookup result
@@ -217,6 +309,12 @@ module cghn_sf_decide
   logic        lookup_backinv;
   logic        lookup_has_way;
   way_t        lookup_way;
+  way_vec_t    lookup_ways;
+  logic        lookup_full;
+
+  // A set with no victim and no movable way is full only when nothing in it
+  // is pinned, because a pinned way frees up at its retirement.
+  assign lookup_full = victim_set_full && (decide_pinned_d & way_poisoned) == '0;
 
   // An owned victim is not replaced: its back-invalidation empties the way
   // and the request parks until that retires.
@@ -225,6 +323,7 @@ module cghn_sf_decide
     lookup_err     = ERR_NONE;
     lookup_install = 1'b0;
     lookup_backinv = 1'b0;
+    lookup_move    = 1'b0;
     if (decide_claimed_d) begin
       lookup_result = DEC_RETRY;
     end else if (table_poison) begin
@@ -234,9 +333,17 @@ module cghn_sf_decide
       lookup_result = DEC_ERROR;
       lookup_err    = ERR_ILLEGAL;
     end else if (table_allocate) begin
-      if (!victim_found) begin
-        lookup_result = victim_set_full ? DEC_ERROR : DEC_PARK;
-        lookup_err    = victim_set_full ? ERR_SET_FULL : ERR_NONE;
+      if (!victim_found && move_found && !lost_sf_full_d) begin
+        if (move_backinv && !move_internal_ok) begin
+          lookup_result = DEC_PARK;
+        end else begin
+          lookup_install = 1'b1;
+          lookup_backinv = move_backinv;
+          lookup_move    = 1'b1;
+        end
+      end else if (!victim_found) begin
+        lookup_result = lookup_full ? DEC_ERROR : DEC_PARK;
+        lookup_err    = lookup_full ? ERR_SET_FULL : ERR_NONE;
       end else if (victim_owned) begin
         lookup_result  = DEC_PARK;
         lookup_backinv = internal_ok;
@@ -252,8 +359,17 @@ module cghn_sf_decide
 
   assign lookup_go      = is_lookup && lookup_result == DEC_GO;
   assign lookup_has_way = lookup_go && (hit || lookup_install);
-  assign lookup_way     = table_allocate ? victim_way : hit_way;
-  assign victim_taken   = is_lookup && (lookup_install || lookup_backinv);
+  assign lookup_way     = table_allocate ? alloc_way : hit_way;
+  assign lookup_ways    = table_allocate ? alloc_onehot : hit_ways;
+  assign victim_taken   = is_lookup && !lookup_move && (lookup_install || lookup_backinv);
+
+  // Victim or moved way, for the install, claim and back-invalidation
+  assign move_select    = is_probe || lookup_move;
+  assign alloc_onehot   = move_select ? move_onehot : victim_onehot;
+  assign alloc_way      = move_select ? move_way : victim_way;
+  assign alloc_holders  = move_select ? move_holders : victim_holders;
+  assign alloc_tag      = move_select ? move_tag : victim_entry.tag;
+  assign alloc_owner    = move_select ? move_owner : victim_entry.owner;
 
   // ==========================================================================
   // Scrub probe
@@ -274,7 +390,12 @@ module cghn_sf_decide
     end
   end
 
-  assign scrub_ok = trk_sf_int_valid && !decide_claimed_d &&
+  // A probe that moves a way with holders gives its internal entry to that
+  // back-invalidation and is deferred, so the set is probed again.
+  assign probe_move = is_probe && !decide_claimed_d && move_found && lost_sf_probe_room_d &&
+      (!move_backinv || move_internal_ok);
+
+  assign scrub_ok = decide_int_offer_d && !decide_claimed_d && !(probe_move && move_backinv) &&
       (query_holders & ~trk_sf_int_quota_ok) == '0;
 
   // ==========================================================================
@@ -285,42 +406,49 @@ module cghn_sf_decide
 
   cghn_sf_update u_update (
       .update_entry    (select_entry),
-      .update_holders  (way_holders[select_way]),
-      .update_poisoned (way_poisoned[select_way]),
+      .update_holders  (select_holders),
+      .update_poisoned (select_poisoned),
       .update_change   (decide_op_d.update),
       .update_new_entry(update_new_entry)
   );
 
   // ==========================================================================
-  // New set and age
+  // New set and touched bits
   // ==========================================================================
 
-  way_vec_t touched_age;
-
   always_comb begin
-    touched_age = decide_age_d | (way_vec_t'(1) << lookup_way);
-    if (touched_age == '1) begin
-      touched_age = way_vec_t'(1) << lookup_way;
-    end
-  end
-
-  always_comb begin
-    decide_new_set_d = decide_set_d;
-    decide_new_age_d = decide_age_d;
+    decide_new_set_d     = decide_set_d;
+    decide_new_touched_d = decide_touched_d;
     case (decide_op_d.kind)
       OP_LOOKUP: begin
-        if (lookup_go && table_write && (hit || lookup_install)) begin
-          decide_new_set_d[lookup_way] = table_new_entry;
+        for (int w = 0; w < SF_WAYS; w++) begin
+          if (lookup_go && table_write && lookup_ways[w] && (hit || lookup_install)) begin
+            decide_new_set_d[w] = table_new_entry;
+          end
         end
         if (lookup_has_way) begin
-          decide_new_age_d = touched_age;
+          decide_new_touched_d = decide_touched_d | lookup_ways;
         end
       end
       OP_UPDATE: begin
-        decide_new_set_d[decide_op_d.way] = update_new_entry;
+        for (int w = 0; w < SF_WAYS; w++) begin
+          if (op_way_onehot[w]) begin
+            decide_new_set_d[w] = update_new_entry;
+          end
+        end
+        decide_new_touched_d = decide_touched_d | op_way_onehot;
       end
       OP_SCRUB_PROBE: begin
-        decide_new_age_d = '0;
+        if (scrub_ok) begin
+          decide_new_touched_d = '0;
+        end
+        for (int w = 0; w < SF_WAYS; w++) begin
+          if (probe_move && move_onehot[w]) begin
+            decide_new_set_d[w].state    = SF_INV;
+            decide_new_set_d[w].presence = '0;
+            decide_new_set_d[w].owner    = '0;
+          end
+        end
       end
       OP_SCRUB_CLEAR: begin
         decide_new_set_d = clear_set;
@@ -333,12 +461,10 @@ module cghn_sf_decide
   end
 
   // Ways and lines that younger ops in the pipe must respect
-  assign decide_held_ways_d    = (lookup_has_way || (is_lookup && lookup_backinv)) ?
-      way_vec_t'(1) << lookup_way : '0;
-  assign decide_install_d = lookup_go && lookup_install;
-  assign decide_install_way_d = victim_way;
-  assign decide_victim_claim_d = is_lookup && lookup_backinv;
-  assign decide_victim_tag_d = decide_set_d[victim_way].tag;
+  assign decide_held_ways_d = (lookup_has_way || (is_lookup && lookup_backinv)) ? lookup_ways : '0;
+  assign decide_install_ways_d = (lookup_go && lookup_install) ? alloc_onehot : '0;
+  assign decide_victim_claim_d = (is_lookup && lookup_backinv) || move_taken;
+  assign decide_victim_tag_d = alloc_tag;
   assign decide_set_claim_d = is_probe && scrub_ok;
 
   // ==========================================================================
@@ -378,9 +504,9 @@ module cghn_sf_decide
       sf_trk_dec.result = DEC_DONE;
       sf_trk_dec.way = decide_op_d.way;
       sf_trk_dec.owner_present = (select_entry.state == SF_UQ || select_entry.state == SF_OW) &&
-          !way_poisoned[select_way];
+          !select_poisoned;
       sf_trk_dec.owner = select_entry.owner;
-      sf_trk_dec.holders = way_holders[select_way];
+      sf_trk_dec.holders = select_holders;
       sf_trk_dec.old_state = select_entry.state;
     end
   end
@@ -391,18 +517,18 @@ module cghn_sf_decide
   // Spawned transactions and memory read
   // ==========================================================================
 
-  assign sf_trk_backinv_valid = is_lookup && lookup_backinv;
-  assign sf_reg_backinv_event = sf_trk_backinv_valid;
+  assign sf_trk_backinv_valid = (is_lookup && lookup_backinv) || (probe_move && move_backinv);
 
+  // The holders of a moved line get the SC victim treatment.
   always_comb begin
     sf_trk_backinv         = '0;
     sf_trk_backinv.trk_idx = trk_sf_int_idx;
-    sf_trk_backinv.line    = {decide_set_d[victim_way].tag, op_set};
+    sf_trk_backinv.line    = {alloc_tag, op_set};
     sf_trk_backinv.set     = op_set;
-    sf_trk_backinv.way     = victim_way;
-    sf_trk_backinv.holders = victim_holders;
-    sf_trk_backinv.state   = decide_set_d[victim_way].state;
-    sf_trk_backinv.owner   = decide_set_d[victim_way].owner;
+    sf_trk_backinv.way     = alloc_way;
+    sf_trk_backinv.holders = alloc_holders;
+    sf_trk_backinv.state   = move_taken ? SF_SC : victim_entry.state;
+    sf_trk_backinv.owner   = alloc_owner;
   end
 
   assign sf_scr_scrub_valid = is_probe && scrub_ok;
@@ -422,6 +548,20 @@ module cghn_sf_decide
   assign sf_fen_walk_ack = is_walk;
 
   assign sf_mem_rd_valid = lookup_go && table_mem_read;
+
+  // ==========================================================================
+  // Lost-line table
+  // ==========================================================================
+
+  assign move_taken = (lookup_go && lookup_move) || probe_move;
+  assign sf_lost_insert_d = move_taken;
+  assign sf_lost_insert_entry_d = '{line: {move_tag, op_set}, owner: move_owner};
+  assign sf_lost_clear_d = lookup_go && lost_sf_hit_d && decide_op_d.req_op == REQ_MAKE_INVALID;
+
+  // Poison that stays in the filter keeps the filter flag of the table set.
+  assign sf_lost_poison_d = (is_update && decide_op_d.update.poison) ||
+      (is_probe && (way_poisoned & ~(probe_move ? move_onehot : '0)) != '0);
+  assign sf_lost_pass_end_d = is_probe && scrub_ok && op_set == set_t'(SF_SETS - 1);
 
   always_comb begin
     sf_mem_rd         = '0;

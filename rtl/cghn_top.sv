@@ -80,6 +80,7 @@ module cghn_top
   // ==========================================================================
 
   cl_vec_t                         fen_all_active;
+  cl_vec_t                         fen_all_ack_next;
   cl_vec_t                         fen_all_join;
   cl_vec_t                         ing_trk_req_valid;
   ing_req_t                        ing_trk_req                [N_CLUSTERS];
@@ -169,6 +170,12 @@ module cghn_top
   logic                            sf_mem_rd_valid;
   mem_req_t                        sf_mem_rd;
   logic                            sf_reg_backinv_event;
+  lost_select_t                    reg_sf_lost_select;
+  logic                            reg_sf_lost_copy;
+  logic                            reg_sf_lost_clear_valid;
+  line_t                           reg_sf_lost_clear_line;
+  lost_status_t                    sf_reg_lost_status;
+  lost_entry_t                     sf_reg_lost_entry;
   logic                            scr_snp_req_valid;
   snp_req_t                        scr_snp_req;
   logic                            snp_scr_req_ready;
@@ -181,6 +188,7 @@ module cghn_top
   logic                            reg_scr_enable;
   logic            [         15:0] reg_scr_interval;
   logic                            scr_reg_probe_event;
+  logic                            scr_reg_deferred_event;
   logic            [          7:0] scr_reg_clear_count;
   logic                            mem_dbuf_wr_valid;
   dbuf_wr_t                        mem_dbuf_wr;
@@ -218,12 +226,29 @@ module cghn_top
   assign sf_trk_scrub       = sf_scr_scrub;
 
   // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  logic sync_all_rst_n;
+  logic regs_apb_pready;
+
+  cghn_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(sync_all_rst_n)
+  );
+
+  // The register block is in reset until the synchronized release, so the APB
+  // port holds pready low until then and takes no transfer.
+  assign hn_apb_pready = regs_apb_pready && sync_all_rst_n;
+
+  // ==========================================================================
   // Units
   // ==========================================================================
 
   cghn_ingress u_ingress (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .soc_hn_instance (soc_hn_instance),
       .cl_hn_req_valid (cl_hn_req_valid),
       .cl_hn_req_flit (cl_hn_req_flit),
@@ -264,7 +289,7 @@ module cghn_top
 
   cghn_tracker u_tracker (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .ing_trk_req_valid (ing_trk_req_valid),
       .ing_trk_req (ing_trk_req),
       .trk_ing_req_ready (trk_ing_req_ready),
@@ -333,7 +358,7 @@ module cghn_top
 
   cghn_sf u_sf (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .sf_all_init_done (sf_all_init_done),
       .sf_trk_bank_ready (sf_trk_bank_ready),
       .trk_sf_op_valid (trk_sf_op_valid),
@@ -354,12 +379,18 @@ module cghn_top
       .mem_sf_wr_hit (mem_sf_wr_hit),
       .sf_mem_rd_valid (sf_mem_rd_valid),
       .sf_mem_rd (sf_mem_rd),
-      .sf_reg_backinv_event (sf_reg_backinv_event)
+      .sf_reg_backinv_event (sf_reg_backinv_event),
+      .reg_sf_lost_select (reg_sf_lost_select),
+      .reg_sf_lost_copy (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid (reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status (sf_reg_lost_status),
+      .sf_reg_lost_entry (sf_reg_lost_entry)
   );
 
   cghn_snoop u_snoop (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .soc_hn_instance (soc_hn_instance),
       .trk_snp_req_valid (trk_snp_req_valid),
       .trk_snp_req (trk_snp_req),
@@ -377,6 +408,7 @@ module cghn_top
       .snp_scr_result_valid (snp_scr_result_valid),
       .snp_scr_result (snp_scr_result),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -388,7 +420,7 @@ module cghn_top
 
   cghn_scrub u_scrub (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .reg_scr_enable (reg_scr_enable),
       .reg_scr_interval (reg_scr_interval),
       .scr_trk_probe_valid (scr_trk_probe_valid),
@@ -408,12 +440,13 @@ module cghn_top
       .scr_trk_done_valid (scr_trk_done_valid),
       .scr_trk_done_idx (scr_trk_done_idx),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count)
   );
 
   cghn_mem u_mem (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .soc_hn_instance (soc_hn_instance),
       .sf_mem_chk_line (sf_mem_chk_line),
       .mem_sf_wr_hit (mem_sf_wr_hit),
@@ -479,7 +512,7 @@ module cghn_top
 
   cghn_dbuf u_dbuf (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .ing_dbuf_wr_valid (ing_dbuf_wr_valid),
       .ing_dbuf_wr (ing_dbuf_wr),
       .dbuf_ing_wr_ready (dbuf_ing_wr_ready),
@@ -500,7 +533,7 @@ module cghn_top
 
   cghn_rsp u_rsp (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .trk_rsp_req_valid (trk_rsp_req_valid),
       .trk_rsp_req (trk_rsp_req),
       .rsp_trk_req_ready (rsp_trk_req_ready),
@@ -524,6 +557,7 @@ module cghn_top
       .hn_cl_dat_flit (hn_cl_dat_flit),
       .cl_hn_dat_credit (cl_hn_dat_credit),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -532,11 +566,12 @@ module cghn_top
 
   cghn_fence u_fence (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .cl_hn_coh_req (cl_hn_coh_req),
       .hn_cl_coh_ack (hn_cl_coh_ack),
       .sf_all_init_done (sf_all_init_done),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -576,14 +611,14 @@ module cghn_top
 
   cghn_regs u_regs (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (sync_all_rst_n),
       .apb_hn_psel (apb_hn_psel),
       .apb_hn_penable (apb_hn_penable),
       .apb_hn_pwrite (apb_hn_pwrite),
       .apb_hn_paddr (apb_hn_paddr),
       .apb_hn_pwdata (apb_hn_pwdata),
       .hn_apb_prdata (hn_apb_prdata),
-      .hn_apb_pready (hn_apb_pready),
+      .hn_apb_pready (regs_apb_pready),
       .hn_apb_pslverr (hn_apb_pslverr),
       .hn_soc_irq (hn_soc_irq),
       .soc_hn_instance (soc_hn_instance),
@@ -604,8 +639,15 @@ module cghn_top
       .fen_reg_fence_event (fen_reg_fence_event),
       .sf_reg_backinv_event (sf_reg_backinv_event),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count),
-      .mem_reg_bresp_error_event (mem_reg_bresp_error_event)
+      .mem_reg_bresp_error_event (mem_reg_bresp_error_event),
+      .reg_sf_lost_select (reg_sf_lost_select),
+      .reg_sf_lost_copy (reg_sf_lost_copy),
+      .reg_sf_lost_clear_valid (reg_sf_lost_clear_valid),
+      .reg_sf_lost_clear_line (reg_sf_lost_clear_line),
+      .sf_reg_lost_status (sf_reg_lost_status),
+      .sf_reg_lost_entry (sf_reg_lost_entry)
   );
 
 endmodule
