@@ -1635,6 +1635,8 @@
       "case_sfpipe_pinned_window":     test_case_sfpipe_pinned_window();
       "stale_bits":                    test_stale_bits();
       "case_hang_inherited_way":       test_case_hang_inherited_way();
+      "case_hang_admit_wake":          test_case_hang_admit_wake();
+      "hang_one_set_owned":            test_hang_one_set_owned();
       "fault_recoverable",
       "fault_fatal",
       "fault_dup_full_load",
