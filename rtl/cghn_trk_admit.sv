@@ -50,7 +50,7 @@ module cghn_trk_admit
     output trk_t                      admit_replay_idx,
     output trk_mode_e                 admit_mode,
     output logic                      admit_link_valid,
-    output trk_t                      admit_link_pred,
+    output trk_vec_t                  admit_link_hit,
     output trk_vec_t                  queue_push
 );
 
@@ -61,17 +61,33 @@ module cghn_trk_admit
   // Free entries
   // ==========================================================================
 
-  logic req_free_valid;
-  trk_t req_free_idx;
+  localparam int REQ_W = $clog2(REQ_DEPTH);
 
+  logic [REQ_DEPTH-1:0] req_free;
+  logic [REQ_DEPTH-1:0] req_free_kept;
+  logic                 req_free_all_valid;
+  logic [    REQ_W-1:0] req_free_all_idx;
+  logic                 req_free_kept_valid;
+  logic [    REQ_W-1:0] req_free_kept_idx;
+  logic                 req_free_next_valid;
+  logic [    REQ_W-1:0] req_free_next_idx;
+  logic                 req_free_valid;
+  trk_t                 req_free_idx;
+
+  // The picks are used by index only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)
+  logic [REQ_DEPTH-1:0] req_free_all_onehot;
+  (* unused *)
+  logic [REQ_DEPTH-1:0] req_free_kept_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The request entry for the next admission is chosen a cycle ahead, so
+  // that admission starts from a register. The entry taken in this cycle is
+  // left out, and an entry freed in this cycle is offered from the next.
   always_comb begin
-    req_free_valid = 1'b0;
-    req_free_idx   = '0;
-    for (int i = REQ_DEPTH - 1; i >= 0; i--) begin
-      if (entry_phase[i] == PH_FREE) begin
-        req_free_valid = 1'b1;
-        req_free_idx   = trk_t'(i);
-      end
+    for (int i = 0; i < REQ_DEPTH; i++) begin
+      req_free[i] = entry_phase[i] == PH_FREE;
     end
   end
 
@@ -104,19 +120,19 @@ module cghn_trk_admit
   (* unused *)logic        [$clog2(REPLAY_DEPTH+1)-1:0] replay_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cghn_rr_arb #(
+  cghn_trk_pick #(
       .N(TRK_DEPTH)
-  ) u_wake_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .arb_req      (entry_wake),
-      .arb_advance  (replay_push),
-      .arb_gnt      (wake_grant),
-      .arb_gnt_index(wake_index)
+  ) u_wake_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pick_req      (entry_wake),
+      .pick_advance  (replay_push),
+      .pick_gnt      (wake_grant),
+      .pick_gnt_index(wake_index)
   );
 
   assign replay_push = (entry_wake != '0) && replay_push_ready;
-  assign queue_push = replay_push ? wake_grant : '0;
+  assign queue_push = replay_push_ready ? wake_grant : '0;
   assign replay_in = '{
           trk_idx: wake_index,
           cluster: entry_cluster[wake_index],
@@ -143,41 +159,52 @@ module cghn_trk_admit
   // Candidates
   // ==========================================================================
 
-  cl_vec_t cluster_eligible;
-  cl_vec_t cluster_grant;
-  cl_t     cluster_index;
-  logic    sel_update;
-  logic    sel_clear;
-  logic    sel_replay;
-  logic    sel_new;
-  logic    sel_walk;
-  logic    sel_probe;
-  logic    walk_ok;
-  logic    probe_ok;
-  logic    background_first;
+  localparam int REQ_W_BITS = $bits(ing_req_t);
+
+  logic     [REQ_W_BITS-1:0] new_req_bits;
+  ing_req_t                  new_req;
+  logic                      new_ok;
+  cl_vec_t                   cluster_grant;
+  cl_t                       cluster_index;
+  logic                      sel_update;
+  logic                      sel_clear;
+  logic                      sel_replay;
+  logic                      sel_new;
+  logic                      sel_walk;
+  logic                      sel_probe;
+  logic                      walk_ok;
+  logic                      probe_ok;
+  logic                      background_first;
 
   localparam int BACKGROUND_LIMIT = 8;
   localparam int BACKGROUND_W = $clog2(BACKGROUND_LIMIT + 1);
 
   logic [BACKGROUND_W-1:0] background_wait_q;
 
-  always_comb begin
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      cluster_eligible[c] = ing_trk_req_valid[c] && req_free_valid &&
-          sf_trk_bank_ready[set_bank(line_set(ing_trk_req[c].line))];
-    end
-  end
-
+  // The cluster is chosen among valid heads alone, and its head waits while
+  // its bank is busy. Checking every head's bank first would put the head
+  // data, the bank lookup and the choice ahead of the hazard CAM.
   cghn_rr_arb #(
       .N(N_CLUSTERS)
   ) u_cluster_arb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .arb_req      (cluster_eligible),
+      .arb_req      (ing_trk_req_valid),
       .arb_advance  (sel_new),
       .arb_gnt      (cluster_grant),
       .arb_gnt_index(cluster_index)
   );
+
+  // The granted head is selected by the one-hot grant, which is ready before
+  // its index.
+  always_comb begin
+    new_req_bits = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      new_req_bits = new_req_bits | ({REQ_W_BITS{cluster_grant[c]}} & REQ_W_BITS'(ing_trk_req[c]));
+    end
+  end
+
+  assign new_req = ing_req_t'(new_req_bits);
 
   assign sel_update = upd_valid && sf_trk_bank_ready[set_bank(line_set(upd_data.line))];
   assign sel_clear = !sel_update && scr_trk_clear_valid && sf_trk_bank_ready[set_bank(
@@ -196,10 +223,47 @@ module cghn_trk_admit
   assign background_first = (background_wait_q == BACKGROUND_W'(BACKGROUND_LIMIT))
       && (walk_ok || probe_ok);
 
-  assign sel_new = !sel_update && !sel_clear && !sel_replay && !background_first
-      && (cluster_eligible != '0);
+  assign new_ok = (ing_trk_req_valid != '0) && req_free_valid && sf_trk_bank_ready[set_bank(
+      line_set(new_req.line)
+  )];
+  assign sel_new = !sel_update && !sel_clear && !sel_replay && !background_first && new_ok;
   assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && walk_ok;
   assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk && probe_ok;
+
+  // Both picks start from registers, and the admission only selects one.
+  assign req_free_kept = req_free & ~({{(REQ_DEPTH - 1) {1'b0}}, 1'b1} << req_free_idx);
+
+  cghn_first_one #(
+      .N(REQ_DEPTH)
+  ) u_req_free_all (
+      .first_vector(req_free),
+      .first_found (req_free_all_valid),
+      .first_onehot(req_free_all_onehot),
+      .first_index (req_free_all_idx)
+  );
+
+  cghn_first_one #(
+      .N(REQ_DEPTH)
+  ) u_req_free_kept (
+      .first_vector(req_free_kept),
+      .first_found (req_free_kept_valid),
+      .first_onehot(req_free_kept_onehot),
+      .first_index (req_free_kept_idx)
+  );
+
+  assign req_free_next_valid = sel_new ? req_free_kept_valid : req_free_all_valid;
+  assign req_free_next_idx   = sel_new ? req_free_kept_idx : req_free_all_idx;
+
+  // Every request entry is free after reset, so entry 0 is offered first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_free_valid <= 1'b1;
+      req_free_idx   <= '0;
+    end else begin
+      req_free_valid <= req_free_next_valid;
+      req_free_idx   <= trk_t'(req_free_next_idx);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,13 +288,12 @@ module cghn_trk_admit
   trk_vec_t backinv_tail_hit;
   trk_vec_t scrub_hit;
   trk_vec_t pred_hit;
-  trk_t     pred_idx;
   trk_vec_t lookup_self;
   way_vec_t lookup_pinned;
   way_vec_t probe_pinned;
   logic     lookup_hit;
 
-  assign lookup_line = sel_replay ? replay_head.line : ing_trk_req[cluster_index].line;
+  assign lookup_line = sel_replay ? replay_head.line : new_req.line;
   assign lookup_set  = line_set(lookup_line);
 
   always_comb begin
@@ -248,17 +311,10 @@ module cghn_trk_admit
   end
 
   // A replay is the head of its own chain, so it compares with internal
-  // entries only and never with itself or its followers.
-  assign pred_hit = (sel_new && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
-
-  always_comb begin
-    pred_idx = '0;
-    for (int i = 0; i < TRK_DEPTH; i++) begin
-      if (pred_hit[i]) begin
-        pred_idx = pred_idx | trk_t'(i);
-      end
-    end
-  end
+  // entries only and never with itself or its followers. The choice uses
+  // the early replay select, because the result only counts for an
+  // admission.
+  assign pred_hit = (!sel_replay && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
 
   // A replay leaves its own way out of its pinned ways, because a way taken
   // over from a retired back-invalidation is empty and the replay may have
@@ -312,7 +368,7 @@ module cghn_trk_admit
       trk_sf_op.kind    = OP_LOOKUP;
       trk_sf_op.trk_idx = sel_replay ? replay_head.trk_idx : req_free_idx;
       trk_sf_op.cluster = sel_replay ? replay_head.cluster : cluster_index;
-      trk_sf_op.req_op  = sel_replay ? replay_head.op : ing_trk_req[cluster_index].op;
+      trk_sf_op.req_op  = sel_replay ? replay_head.op : new_req.op;
       trk_sf_op.line    = lookup_line;
       trk_sf_op.pinned  = lookup_pinned;
     end else if (sel_walk) begin
@@ -345,10 +401,10 @@ module cghn_trk_admit
   assign admit_new_valid = sel_new;
   assign admit_new_idx = req_free_idx;
   assign admit_cluster = cluster_index;
-  assign admit_req = ing_trk_req[cluster_index];
+  assign admit_req = new_req;
   assign admit_replay_valid = sel_replay;
   assign admit_replay_idx = replay_head.trk_idx;
   assign admit_link_valid = (sel_new || sel_replay) && (pred_hit != '0);
-  assign admit_link_pred = pred_idx;
+  assign admit_link_hit = pred_hit;
 
 endmodule

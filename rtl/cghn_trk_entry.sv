@@ -16,6 +16,7 @@ module cghn_trk_entry
     input  trk_mode_e       admit_mode,
     input  cl_t             admit_cluster,
     input  ing_req_t        admit_req,
+    input  logic            admit_park_wake,
     input  logic            link_admit,
     input  trk_t            link_admit_idx,
     input  logic            link_retry,
@@ -221,6 +222,7 @@ module cghn_trk_entry
   logic        flush_done_hit;
   logic        scrub_done_hit;
   logic        park_wake_now;
+  synd_ident_t synd_ident;
 
   assign dec_hit = sf_trk_dec_valid && (sf_trk_dec.trk_idx == ME);
   assign dec_lookup = dec_hit && (sf_trk_dec.kind == OP_LOOKUP) && (entry_q.phase == PH_LOOKUP);
@@ -373,25 +375,6 @@ module cghn_trk_entry
   always_comb begin
     entry_d = entry_q;
 
-    // Allocation for a new request
-    if (admit_new) begin
-      entry_d         = '0;
-      entry_d.kind    = KIND_REQ;
-      entry_d.cluster = admit_cluster;
-      entry_d.txn_id  = admit_req.txn_id;
-      entry_d.op      = admit_req.op;
-      entry_d.line    = admit_req.line;
-      entry_d.tail    = 1'b1;
-      entry_d.phase   = PH_LOOKUP;
-      if (admit_mode == MODE_CHAIN) begin
-        entry_d.phase = PH_CHAIN;
-      end else if (admit_mode == MODE_PARK) begin
-        entry_d.phase = PH_PARK;
-      end else if (admit_mode == MODE_WAKE) begin
-        entry_d.phase = PH_WAKE;
-      end
-    end
-
     // Back-invalidation of a victim
     if (backinv_hit) begin
       entry_d               = '0;
@@ -458,7 +441,7 @@ module cghn_trk_entry
       end
       PH_QUEUED: begin
         if (admit_replay) begin
-          entry_d.wake_seen = 1'b0;
+          entry_d.wake_seen = park_wake_now;
           case (admit_mode)
             MODE_CHAIN: entry_d.phase = PH_CHAIN;
             MODE_PARK:  entry_d.phase = park_wake_now ? PH_WAKE : PH_PARK;
@@ -556,6 +539,15 @@ module cghn_trk_entry
         entry_d.synd_src  = SYN_ILLEGAL;
         entry_d.synd_err  = ERR_ILLEGAL;
       end
+      // The lookup has already left SC of the sharers over stale memory, so
+      // invalid data from the owner of an OW line poisons the line.
+      if (is_wb && entry_q.wb_write && (entry_q.old_state == SF_OW)
+          && (wdat_state == WDAT_INVALID)) begin
+        entry_d.data_lost = 1'b1;
+        entry_d.synd_pend = 1'b1;
+        entry_d.synd_src  = SYN_BAD_WDAT;
+        entry_d.synd_err  = ERR_POISON;
+      end
     end else if (run && entry_q.wdat_wait && source_fenced
                  && (is_wb || (entry_q.snp_done && entry_q.snp_data))) begin
       entry_d.wdat_wait = 1'b0;
@@ -618,6 +610,32 @@ module cghn_trk_entry
       entry_d.age = '0;
     end else if (fen_all_tick && (entry_q.age != '1)) begin
       entry_d.age = entry_q.age + 1'b1;
+    end
+
+    // New request. The entry was free, so no other event applies to it but
+    // a way handed over by a predecessor that retires in this cycle. It is
+    // applied last to keep the hazard result near the register.
+    if (admit_new) begin
+      entry_d           = '0;
+      entry_d.kind      = KIND_REQ;
+      entry_d.cluster   = admit_cluster;
+      entry_d.txn_id    = admit_req.txn_id;
+      entry_d.op        = admit_req.op;
+      entry_d.line      = admit_req.line;
+      entry_d.tail      = 1'b1;
+      entry_d.phase     = PH_LOOKUP;
+      entry_d.wake_seen = admit_park_wake;
+      if (admit_mode == MODE_CHAIN) begin
+        entry_d.phase = PH_CHAIN;
+      end else if (admit_mode == MODE_PARK) begin
+        entry_d.phase = admit_park_wake ? PH_WAKE : PH_PARK;
+      end else if (admit_mode == MODE_WAKE) begin
+        entry_d.phase = PH_WAKE;
+      end
+      if (wake_chain && inherit_way_valid) begin
+        entry_d.way_valid = 1'b1;
+        entry_d.way       = inherit_way;
+      end
     end
 
     if (retire_this) begin
@@ -733,12 +751,17 @@ module cghn_trk_entry
     end
   end
 
+  // Bad write data names the entry, like the tracker's other write data
+  // entries, and every other source names the transaction.
+  assign synd_ident = (entry_q.synd_src == SYN_BAD_WDAT) ? SYND_IDENT_W'(ME)
+      : SYND_IDENT_W'(entry_q.txn_id);
+
   assign synd_want = entry_q.synd_pend;
   assign synd_payload = '{
           src: entry_q.synd_src,
           err: entry_q.synd_err,
           cluster: SYND_CL_W'(entry_q.cluster),
-          ident: SYND_IDENT_W'(entry_q.txn_id),
+          ident: synd_ident,
           rsvd: '0,
           line: 32'(entry_q.line)
       };

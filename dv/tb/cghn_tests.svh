@@ -1609,6 +1609,8 @@
       "stale_bits_stress":             test_stale_bits_stress();
       "stale_bits":                    test_stale_bits();
       "case_hang_inherited_way":       test_case_hang_inherited_way();
+      "case_hang_admit_wake":          test_case_hang_admit_wake();
+      "hang_one_set_owned":            test_hang_one_set_owned();
       "fault_recoverable",
       "fault_fatal",
       "fault_dup_full_load",
