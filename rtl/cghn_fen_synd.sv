@@ -61,6 +61,7 @@ module cghn_fen_synd
   (* unused *)logic                  fence_found;
   /* verilator lint_on UNUSEDSIGNAL */
   cl_t                   fence_cluster;
+  logic    [CAUSE_W-1:0] fence_cause;
   logic                  log_timeout;
 
   // ==========================================================================
@@ -102,6 +103,17 @@ module cghn_fen_synd
       .first_index (fence_cluster)
   );
 
+  // Cause of the picked cluster, selected by the one-hot pick so that no
+  // index can pass the end of the array
+  always_comb begin
+    fence_cause = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (fence_pick[c]) begin
+        fence_cause = fence_cause | fence_cause_q[c];
+      end
+    end
+  end
+
   // ==========================================================================
   // Source slots
   // ==========================================================================
@@ -123,7 +135,7 @@ module cghn_fen_synd
           src: log_timeout ? SYN_TIMEOUT : SYN_FENCE,
           err: ERR_NONE,
           cluster: 4'(fence_cluster),
-          ident: 12'(fence_cause_q[fence_cluster]),
+          ident: 12'(fence_cause),
           rsvd: '0,
           line: '0
       };
