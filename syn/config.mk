@@ -52,3 +52,6 @@ export PLACE_DENSITY       = 0.60
 
 # Reset paths are timed from placement on, once the reset net is buffered.
 export POST_FLOORPLAN_TCL  = $(CGHN_SYN)/layout_reset.tcl
+
+# Hold repair with a larger share of buffers after the clock tree
+export POST_CTS_TCL        = $(CGHN_SYN)/layout_hold.tcl
