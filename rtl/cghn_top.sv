@@ -80,6 +80,7 @@ module cghn_top
   // ==========================================================================
 
   cl_vec_t                         fen_all_active;
+  cl_vec_t                         fen_all_ack_next;
   cl_vec_t                         fen_all_join;
   cl_vec_t                         ing_trk_req_valid;
   ing_req_t                        ing_trk_req                [N_CLUSTERS];
@@ -181,6 +182,7 @@ module cghn_top
   logic                            reg_scr_enable;
   logic            [         15:0] reg_scr_interval;
   logic                            scr_reg_probe_event;
+  logic                            scr_reg_deferred_event;
   logic            [          7:0] scr_reg_clear_count;
   logic                            mem_dbuf_wr_valid;
   dbuf_wr_t                        mem_dbuf_wr;
@@ -394,6 +396,7 @@ module cghn_top
       .snp_scr_result_valid (snp_scr_result_valid),
       .snp_scr_result (snp_scr_result),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -425,6 +428,7 @@ module cghn_top
       .scr_trk_done_valid (scr_trk_done_valid),
       .scr_trk_done_idx (scr_trk_done_idx),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count)
   );
 
@@ -541,6 +545,7 @@ module cghn_top
       .hn_cl_dat_flit (hn_cl_dat_flit),
       .cl_hn_dat_credit (cl_hn_dat_credit),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -554,6 +559,7 @@ module cghn_top
       .hn_cl_coh_ack (hn_cl_coh_ack),
       .sf_all_init_done (sf_all_init_done),
       .fen_all_active (fen_all_active),
+      .fen_all_ack_next (fen_all_ack_next),
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -621,6 +627,7 @@ module cghn_top
       .fen_reg_fence_event (fen_reg_fence_event),
       .sf_reg_backinv_event (sf_reg_backinv_event),
       .scr_reg_probe_event (scr_reg_probe_event),
+      .scr_reg_deferred_event (scr_reg_deferred_event),
       .scr_reg_clear_count (scr_reg_clear_count),
       .mem_reg_bresp_error_event (mem_reg_bresp_error_event)
   );
