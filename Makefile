@@ -14,7 +14,7 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 include tools/tools.mk
 
 .PHONY: help ci lint test test-unit test-top coverage formal elab \
-        synth pnr gates model measure coverage-report mutants mutants-ci tools-check clean FORCE
+        synth pnr pnr-lec gates model measure coverage-report mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -74,6 +74,7 @@ help:
 	@echo "make elab          synthesis lint of every shipped build"
 	@echo "make synth         synthesis and timing of the full-size design"
 	@echo "make pnr           place and route"
+	@echo "make pnr-lec       equivalence of the last layout alone"
 	@echo "make gates         netlist of make pnr: reset from X and one test"
 	@echo "make model         protocol models"
 	@echo "make mutants       every row of the mutant table"
@@ -595,6 +596,31 @@ PNR_VARIABLES = DESIGN_CONFIG=$(abspath syn/config.mk) \
                 CGHN_SYN=$(abspath syn) \
                 -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
+# Both steps of the equivalence, in the shell of the recipe that sets status
+define pnr_equivalence
+	echo "pnr: equivalence of synthesis, log in $(PNR_LEC)/rtl/lec.log"; \
+	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/rtl/in $(PNR_LEC)/layout/in; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/rtl/in/net.v; \
+	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/rtl/in/stages; \
+	if $(call LEC_RUN,$(PNR_LEC)/rtl,$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
+	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/rtl/lec.log 2>&1; then \
+	  echo "equivalence of synthesis: proved"; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/rtl/lec.log; \
+	  echo "equivalence of synthesis: FAILED"; status=1; \
+	fi; \
+	echo "pnr: equivalence of layout, log in $(PNR_LEC)/layout/lec.log"; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/layout/in/golden.v; \
+	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/layout/in/net.v; \
+	if $(call LEC_NET,$(PNR_LEC)/layout,$(TOP),$(SYNTH_LIBS),clk) \
+	    > $(PNR_LEC)/layout/lec.log 2>&1; then \
+	  echo "equivalence of layout: proved"; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/layout/lec.log; \
+	  echo "equivalence of layout: FAILED"; status=1; \
+	fi
+endef
+
 # The flow folder starts empty, because the flow takes the netlist for old.
 # The routed netlist is proved equal to the RTL in two steps that chain: the
 # synthesized netlist against the RTL, guided by the stages of synthesis, and
@@ -625,27 +651,15 @@ pnr:
 	  tail -n $(LOG_LINES) $(PNR_DIR)/report.log; \
 	  echo "layout: FAILED, no summary, see $(PNR_DIR)/report.log"; status=1; \
 	fi; \
-	echo "pnr: equivalence of synthesis, log in $(PNR_LEC)/rtl/lec.log"; \
-	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/rtl/in $(PNR_LEC)/layout/in; \
-	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/rtl/in/net.v; \
-	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/rtl/in/stages; \
-	if $(call LEC_RUN,$(PNR_LEC)/rtl,$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
-	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/rtl/lec.log 2>&1; then \
-	  echo "equivalence of synthesis: proved"; \
-	else \
-	  tail -n $(LOG_LINES) $(PNR_LEC)/rtl/lec.log; \
-	  echo "equivalence of synthesis: FAILED"; status=1; \
-	fi; \
-	echo "pnr: equivalence of layout, log in $(PNR_LEC)/layout/lec.log"; \
-	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/layout/in/golden.v; \
-	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/layout/in/net.v; \
-	if $(call LEC_NET,$(PNR_LEC)/layout,$(TOP),$(SYNTH_LIBS),clk) \
-	    > $(PNR_LEC)/layout/lec.log 2>&1; then \
-	  echo "equivalence of layout: proved"; \
-	else \
-	  tail -n $(LOG_LINES) $(PNR_LEC)/layout/lec.log; \
-	  echo "equivalence of layout: FAILED"; status=1; \
-	fi; \
+	$(pnr_equivalence); \
+	exit $$status
+
+# The equivalence alone, on the results of the last make pnr
+pnr-lec:
+	@test -s $(PNR_RESULTS)/6_final.v \
+	  || { echo "pnr-lec: FAILED, no routed netlist, run make pnr"; exit 1; }
+	@status=0; \
+	$(pnr_equivalence); \
 	exit $$status
 
 # ============================================================================
