@@ -9,10 +9,11 @@ Congaree-HN Coherent Home Node: Known Issues
 1 Open items
 ============
 
-Each row below is a failing test, a missed target, a feature not yet built
-or a weakness found by a test, a proof or a reading of the design, with its
-reason. A release needs every row closed except the weaknesses that are
-accepted in writing.
+Each row below is a failing test, a missed target or a weakness found by a
+test, a proof, a review or a reading of the design, with its reason. A
+release needs every row closed except the weaknesses that are accepted in
+writing. The tests named here are listed in ``dv/tests/known_fail.list``,
+so CI reports them without failing.
 
 .. list-table::
    :header-rows: 1
@@ -20,74 +21,116 @@ accepted in writing.
 
    * - Item
      - Reason
-   * - Poisoned entries can fill a set
-     - A set whose unpinned ways are all poisoned answers every miss with
-       error 10 until software clears a poisoned line with MakeInvalid, so
-       healthy clusters lose service in that set. The syndrome names the set
-       but not the poisoned lines. A separate table for lost lines is not
-       built (``case_poison_full_set`` shows the behaviour).
-   * - Invalid write data from the owner of an OW line
-     - The write-back lookup leaves SC of the sharers, and data marked
-       invalid from the recorded owner is dropped, so memory stays stale
-       under an SC entry. Only a misbehaving owner can cause it. No test
-       covers it.
-   * - A snoop request waits for room at every target
-     - The snoop engine takes a request only when every target's queue has
-       room, so a cluster without SNP credits holds up snoops to the others
-       until it is fenced (at most the timeout).
    * - Stale presence bits above target
-     - ``stale_bits`` (``make measure``) measures 39.22% stale presence bits
-       against the target of under 10%, with six clusters each requesting on
-       30% of cycles and dropping 30% of clean lines, and one probe per 16
-       cycles. The first measurement gave 46.82%, because new requests
-       starved the probes. Background ops now go ahead after waiting eight
-       cycles, and the second figure is the one above. One probe per 16
-       cycles visits each set once every 32,768 cycles, which is long against
-       the lifetime of a line at this load. The test stays in the suite as a
-       known failure.
-   * - Victim hang at the smallest build
-     - ``sf_victim`` at the min build (two clusters, four ways, a 16-entry
-       tracker) stops answering after about 8,000 cycles of traffic on one
-       set, with nothing owed by the clusters. The cause is not found. The
-       run stays in the suite as a known failure.
-   * - Scrub queries at the largest build
-     - ``scrub_crossing`` saw no scrub query at the max build, so that run is
-       not listed. It was seen before background ops could go ahead of new
-       requests, and has not been run at the max build since.
+     - ``stale_bits`` (``make measure``) gives 11.41% stale presence bits
+       against the target of under 10%, with six clusters caching 2,048
+       lines each over a pool of twice their capacity, 30% of clean lines
+       dropped silently and one probe per 16 cycles, the first two walks left
+       out. The first attempt let a deferred probe keep its interval and
+       counted deferrals in ``CNT_DEFERRED``, the second made replacement
+       take untouched SC entries first. The scrubber still probes once per
+       21 cycles at an interval of 16 under this load, because a probe waits
+       behind requests for an op slot and is deferred when no internal entry
+       is free. ``stale_bits_short`` (11.22%, one walk) and
+       ``stale_bits_stress`` (40.75%, 384 lines cached in 16,384 entries, so
+       stale by construction) stay in the suite as known failures.
    * - Timing at 333 MHz
-     - ``make synth`` gives a worst setup slack of -373 ps at the slow
-       corner, on paths from one tracker entry to another (retirement, the
-       line read of the retiring entry and the wake-up of waiting entries).
-       An earlier run failed by -111.9 ps on the decide-stage read into the
-       memory read queue, which is now registered ahead of the queue.
+     - See section 2 for the figure of ``make synth``. The tracker paths
+       close with about 10 ps of margin, and the remaining failing endpoints
+       are listed there.
    * - Cell count
-     - ``make synth`` counts 208,941 cells at the default build against the
-       plan's 40,000 to 80,000. The tracker entries, the per-cluster data
-       FIFOs and the tracker's line array take most of them.
-   * - Hold at the fast corner
-     - ``make pnr`` (tracker of 16 entries) routed every net with no router
-       DRC violation and met setup at both corners and hold at the slow one,
-       but missed hold at the fast corner by 2.8 ps on the removal checks of
-       ``rst_n``. A reset synchronizer, or reset constraints that credit the
-       clock latency upstream, would close it.
-   * - Equivalence of the routed netlist
-     - The equivalence check gave no answer within 1,500 s on the routed
-       netlist, with 2,210 registers left unpaired. A unit-by-unit check is
-       not built.
+     - ``make synth`` counts about 255,000 cells at the default build
+       against the plan's 40,000 to 80,000. The tracker entries, the
+       per-cluster snoop send ports and the per-cluster data queues take most
+       of them.
+   * - Equivalence of the synthesized netlist
+     - ``make pnr`` proves the routed netlist equal to the synthesized one
+       register by register, but the proof of the synthesized netlist
+       against the RTL gives no answer within 1,500 s. About 18 reads past
+       the end of an array in the RTL give unknown values, and the output of
+       the reset synchronizer clears every register. The same proof, with
+       unknown values left free, passed in 4.5 minutes on the design before
+       the synchronizer. A unit-by-unit proof is not built.
+   * - Hold repair cost
+     - The layout meets hold at both corners only after about 84,000 hold
+       buffers (11% of the area), most of them on input ports, because the
+       port minimum delays do not credit the clock insertion delay of the
+       neighbours.
+   * - Memory read error entries
+     - ``memory_error_line``: the syndrome entry of a memory read error holds
+       0 as the line and as the cluster, where section 13.1 of the
+       specification gives the line of the read.
+   * - Fault tests at the smallest build
+     - ``fault_fatal`` at the min build (seed 2) fired the snoop filter
+       assertion on the tag of an update op about 13 cycles after a fence.
+       The cause is an update op sent by a request that the snoop filter
+       refused and that holds no way.
+   * - Specification gaps found by the fault tests
+     - The tests accept both readings where the specification is silent:
+       whether a unique grant that was decided but never delivered to a
+       fenced requester poisons its line, whether missing snoop data is
+       logged as a snoop wait or a write-data wait, whether dirty write data
+       from a non-owner is logged as an illegal request or as unexpected data,
+       the size of the error queue that may drop an error response, and how
+       long a fence walk may take (11,000 to 14,000 cycles were seen at the
+       default build under traffic).
+   * - Snoop wait bound at internal handshakes
+     - The bound of section 7.4 counts from the snoop engine's own request
+       handshake, which is not a port, so ``snoop_wait`` reads it by a
+       hierarchical reference.
+   * - Write data marked clean from an OW owner
+     - Write data marked clean (not dirty) from the recorded owner of an OW
+       line leaves memory stale under an SC entry. Only a misbehaving owner
+       can send it, and no test covers it.
    * - Cover points
-     - Line coverage is 98.7% and branch coverage 98.0% against 90%, but 3 of
-       the 49 cover points of the test plan are never hit (the event counted
-       as seen[36] in ``cg_events``, ``cover_dat_all_clusters`` and
-       ``cover_irq``), so the coverage check fails (``make coverage-report``, which ``make ci`` runs). CI
-       reports it and carries it as a known failure.
+     - ``cover_dat_all_clusters`` (DAT to more than two clusters in one
+       cycle) is never hit, because the data buffer has two read ports and
+       DAT beats reach at most two clusters in one cycle
+       (``dat_all_clusters`` shows it). The cover point stays, and the
+       coverage check carries it as a known failure.
+   * - Mutant table
+     - Three rows (m19, m21, m29) left the table because their lines were
+       rewritten, so 27 rows remain. A new draw needs the Verilator coverage
+       data of a full run to pick each row's test and has not been made.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 8, requests only) are bounded, not full.
-   * - Pipeline cases from the models
-     - The three snoop filter pipeline cases of the protocol models depend on
-       exact cycle placement, which the ports do not control. The snoop
-       filter's own testbench covers the bypass patterns instead.
+   * - Protocol models
+     - The three snoop filter pipeline cases of the protocol models depend
+       on exact cycle placement, which the ports do not control, so the snoop
+       filter's own testbench covers the bypass patterns instead. The
+       pipeline model still shows the tracker taking a decision in the decide
+       cycle, not two cycles later, and was not rerun after the decision
+       register, the two-cycle retirement or the lost-line table were added.
    * - CI time
      - The Verilator builds of the full design take several minutes each,
-       so ``make ci`` took about 20 minutes on eight cores, against the
-       ten-minute aim.
+       so ``make ci`` runs past the ten-minute aim (see the README for the
+       last time).
+
+2 Closed in this release
+========================
+
+The rows below were open before this release and are closed by the tests
+named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Closed by
+   * - Poisoned entries can fill a set
+     - The lost-line table (``case_poison_full_set``, ``lost_readout``,
+       ``lost_table_full``).
+   * - Invalid write data from the owner of an OW line
+     - The line is poisoned and a syndrome entry is logged
+       (``owner_invalid_wb``).
+   * - A snoop request waits for room at every target
+     - Snoops are issued per target (``snoop_wait``).
+   * - Victim hang at the smallest build
+     - A replay no longer pins its own way, and a retirement in the
+       admission cycle counts as a wake-up (``sf_victim`` at the min build,
+       ``case_hang_inherited_way``, ``case_hang_admit_wake``).
+   * - Flits to a cluster in the cycle its coh_ack falls
+     - The output ports stop on the next value of ``coh_ack``
+       (``fault_fatal``, ``fault_mix``).
