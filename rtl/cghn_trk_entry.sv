@@ -364,7 +364,10 @@ module cghn_trk_entry
     end
   end
 
-  assign upd_needed = (update.clear != '0) || update.set_state || update.set_owner || update.poison;
+  // An update names the way the entry recorded. An entry without one, such as
+  // a refused request whose requester is fenced later, has nothing to update.
+  assign upd_needed = entry_q.way_valid
+      && ((update.clear != '0) || update.set_state || update.set_owner || update.poison);
 
   // ==========================================================================
   // Next state
