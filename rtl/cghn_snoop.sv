@@ -96,6 +96,7 @@ module cghn_snoop
   cl_vec_t                         resp_accepted;
   cl_vec_t                         resp_bad;
   ident_t                          resp_ident             [ N_CLUSTERS];
+  srsp_flit_t                      resp_header            [ N_CLUSTERS];
 
   // Tracker entries
   way_t                            trk_way_q              [  TRK_DEPTH];
@@ -335,7 +336,13 @@ module cghn_snoop
           (ing_snp_srsp[c].op == SRSP_SNP_RESP || ing_snp_srsp[c].op == SRSP_SNP_RESP_DATA);
       resp_data[c] = ing_snp_srsp[c].op == SRSP_SNP_RESP_DATA;
       resp_state[c] = ing_snp_srsp[c].state;
-      resp_ident[c] = {ing_snp_srsp[c].trk_idx, ing_snp_srsp[c].way};
+      resp_ident[c] = ident_t'(ing_snp_srsp[c].trk_idx);
+      resp_header[c].op = ing_snp_srsp[c].op;
+      resp_header[c].trk_idx = ing_snp_srsp[c].trk_idx;
+      resp_header[c].way = ing_snp_srsp[c].way;
+      resp_header[c].state = ing_snp_srsp[c].state;
+      resp_header[c].parity = 1'b0;
+      resp_header[c].parity = ^resp_header[c];
     end
   end
 
@@ -665,6 +672,7 @@ module cghn_snoop
       .rst_n             (rst_n),
       .bad_event         (resp_bad),
       .bad_ident         (resp_ident),
+      .bad_header        (resp_header),
       .timeout_event     (timeout_event),
       .timeout_ident     (timeout_ident),
       .snp_fen_synd_valid(snp_fen_synd_valid),

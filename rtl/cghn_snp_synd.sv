@@ -10,32 +10,35 @@ module cghn_snp_synd
 #(
     parameter int unsigned IDENT_W = TRK_W + WAY_W
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                     clk,
+    input  logic                     rst_n,
     // Events
-    input  cl_vec_t               bad_event,
-    input  logic    [IDENT_W-1:0] bad_ident         [N_CLUSTERS],
-    input  cl_vec_t               timeout_event,
-    input  logic    [IDENT_W-1:0] timeout_ident,
+    input  cl_vec_t                  bad_event,
+    input  logic       [IDENT_W-1:0] bad_ident         [N_CLUSTERS],
+    input  srsp_flit_t               bad_header        [N_CLUSTERS],
+    input  cl_vec_t                  timeout_event,
+    input  logic       [IDENT_W-1:0] timeout_ident,
     // Syndrome output
-    output logic                  snp_fen_synd_valid,
-    output synd_t                 snp_fen_synd,
-    input  logic                  fen_snp_synd_ready
+    output logic                     snp_fen_synd_valid,
+    output synd_t                    snp_fen_synd,
+    input  logic                     fen_snp_synd_ready
 );
 
   localparam int SLOTS = 2 * N_CLUSTERS;
   localparam int SLOT_W = $clog2(SLOTS);
 
-  logic  [ SLOTS-1:0]              slot_valid_q;
-  logic  [ SLOTS-1:0][IDENT_W-1:0] slot_ident_q;
-  logic  [ SLOTS-1:0]              slot_event;
-  logic  [ SLOTS-1:0][IDENT_W-1:0] event_ident;
-  logic  [ SLOTS-1:0]              slot_gnt;
-  logic  [SLOT_W-1:0]              slot_gnt_index;
-  logic                            out_load;
-  logic  [ SLOTS-1:0]              slot_take;
-  logic                            timeout_slot;
-  synd_t                           synd_s0;
+  logic       [ SLOTS-1:0]              slot_valid_q;
+  logic       [ SLOTS-1:0][IDENT_W-1:0] slot_ident_q;
+  logic       [ SLOTS-1:0]              slot_event;
+  logic       [ SLOTS-1:0][IDENT_W-1:0] event_ident;
+  logic       [ SLOTS-1:0]              slot_gnt;
+  logic       [SLOT_W-1:0]              slot_gnt_index;
+  logic                                 out_load;
+  logic       [ SLOTS-1:0]              slot_take;
+  logic                                 timeout_slot;
+  srsp_flit_t                           header_q       [N_CLUSTERS];
+  srsp_flit_t                           header_s0;
+  synd_t                                synd_s0;
 
   // ==========================================================================
   // Slots
@@ -70,6 +73,15 @@ module cghn_snp_synd
     end
   end
 
+  // Flit header of each refused response
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_header
+    always_ff @(posedge clk) begin
+      if (bad_event[c] && (!slot_valid_q[c] || slot_take[c])) begin
+        header_q[c] <= bad_header[c];
+      end
+    end
+  end
+
   // ==========================================================================
   // Output register
   // ==========================================================================
@@ -88,11 +100,21 @@ module cghn_snp_synd
   assign timeout_slot = int'(slot_gnt_index) >= N_CLUSTERS;
 
   always_comb begin
+    header_s0 = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (slot_gnt[c]) begin
+        header_s0 = header_s0 | header_q[c];
+      end
+    end
+  end
+
+  always_comb begin
     synd_s0 = '0;
     synd_s0.src = timeout_slot ? SYN_TIMEOUT : SYN_BAD_SRSP;
     synd_s0.err = ERR_NONE;
     synd_s0.cluster = 4'(unsigned'(timeout_slot ? int'(slot_gnt_index) - N_CLUSTERS : int'(slot_gnt_index)));
     synd_s0.ident = 12'(slot_ident_q[slot_gnt_index]);
+    synd_s0.line = 32'(header_s0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -626,8 +626,13 @@ module tb_cghn_snoop;
     end
   endtask
 
-  task automatic expect_synd(synd_src_e src, int cluster, trk_t idx, way_t way);
-    int waited;
+  // A refused response names its tracker index and carries its flit header,
+  // a timeout names the snoop ID.
+  task automatic expect_synd(synd_src_e src, int cluster, trk_t idx, way_t way,
+                             logic check_header = 1'b0, srsp_flit_t header = '0);
+    int                waited;
+    logic       [11:0] ident;
+    srsp_flit_t        seen_header;
     waited = 0;
     while (synd_log.size() == 0 && waited < 40) begin
       step();
@@ -637,8 +642,9 @@ module tb_cghn_snoop;
       fail($sformatf("no syndrome for cluster %0d, %0d/%0d", cluster, idx, way));
       return;
     end
+    ident = (src == SYN_BAD_SRSP) ? 12'(idx) : 12'({idx, way});
     if (synd_log[0].src !== src || int'(synd_log[0].cluster) != cluster ||
-        synd_log[0].ident !== 12'({idx, way})) begin
+        synd_log[0].ident !== ident) begin
       fail($sformatf(
            "syndrome src %0d cluster %0d ident %h, expected %0d %0d %h",
            synd_log[0].src,
@@ -646,10 +652,19 @@ module tb_cghn_snoop;
            synd_log[0].ident,
            src,
            cluster,
-           12'({
-             idx, way
-           })
+           ident
            ));
+    end
+    if (src == SYN_BAD_SRSP) begin
+      seen_header = synd_log[0].line[$bits(srsp_flit_t)-1:0];
+      if ((synd_log[0].line >> $bits(
+              srsp_flit_t
+          )) != 0 || ^seen_header !== 1'b0 || seen_header.trk_idx !== idx ||
+              seen_header.way !== way || (check_header && seen_header !== header)) begin
+        fail($sformatf("refused response header %h for %0d/%0d", synd_log[0].line, idx, way));
+      end
+    end else if (synd_log[0].line !== '0) begin
+      fail($sformatf("timeout word 1 %h, expected 0", synd_log[0].line));
     end
     void'(synd_log.pop_front());
   endtask
@@ -899,7 +914,15 @@ module tb_cghn_snoop;
       item.not_before  = cycle;
       manual_q[5].push_back(item);
     end
-    expect_synd(SYN_BAD_SRSP, 5, 6'd51, 3'd0);
+    begin
+      srsp_flit_t header;
+      header         = '0;
+      header.op      = SRSP_COMP_ACK;
+      header.trk_idx = 6'd51;
+      header.state   = CL_I;
+      header.parity  = ^header;
+      expect_synd(SYN_BAD_SRSP, 5, 6'd51, 3'd0, 1'b1, header);
+    end
     step(5);
     expect_quiet("bad responses");
   endtask
