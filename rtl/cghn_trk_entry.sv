@@ -366,9 +366,9 @@ module cghn_trk_entry
     end
   end
 
-  // An update names the way the entry recorded. An entry without one, such as
-  // a refused request whose requester is fenced later, has nothing to update.
-  assign upd_needed = entry_q.way_valid
+  // A request that the filter refused holds no way, so it has nothing to update
+  // even when its requester is fenced before it retires.
+  assign upd_needed = (entry_q.dec_err == ERR_NONE)
       && ((update.clear != '0) || update.set_state || update.set_owner || update.poison);
 
   // ==========================================================================
