@@ -755,9 +755,14 @@ module cghn_trk_entry
   end
 
   // Bad write data names the entry, like the tracker's other write data
-  // entries, and every other source names the transaction.
-  assign synd_ident = (entry_q.synd_src == SYN_BAD_WDAT) ? SYND_IDENT_W'(ME)
-      : SYND_IDENT_W'(entry_q.txn_id);
+  // entries, a set-full error its set, and every other source the transaction.
+  always_comb begin
+    case (entry_q.synd_src)
+      SYN_BAD_WDAT: synd_ident = SYND_IDENT_W'(ME);
+      SYN_SET_FULL: synd_ident = SYND_IDENT_W'(line_set(entry_q.line));
+      default:      synd_ident = SYND_IDENT_W'(entry_q.txn_id);
+    endcase
+  end
 
   assign synd_want = entry_q.synd_pend;
   assign synd_payload = '{

@@ -915,6 +915,7 @@ module tb_cghn_tracker_env
   // ==========================================================================
 
   task automatic case_basic();
+    line_t full_line;
     int writes;
     int responses;
     // Misses from every cluster, then hits, evictions and write-backs
@@ -956,6 +957,19 @@ module tb_cghn_tracker_env
     wait_idle("decide error");
     if (count_synd(SYN_SET_FULL) != 1) begin
       fail("set-full error not logged");
+    end
+    full_line = make_line(7, 70);
+    foreach (synd_log[i]) begin
+      if (synd_log[i].src == SYN_SET_FULL
+          && (synd_log[i].ident != 12'(70) || synd_log[i].cluster != 4'(3)
+              || synd_log[i].line != 32'(full_line))) begin
+        fail($sformatf(
+             "set-full entry ident %h cluster %0d line %h, expected the set 046",
+             synd_log[i].ident,
+             synd_log[i].cluster,
+             synd_log[i].line
+             ));
+      end
     end
     if (response_count != responses + 1) begin
       fail("decide error gave no response");
