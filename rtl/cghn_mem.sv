@@ -70,23 +70,25 @@ module cghn_mem
     output logic                           mem_reg_bresp_error_event
 );
 
-  logic  [WR_TABLE_DEPTH-1:0] table_valid;
-  line_t                      table_line        [WR_TABLE_DEPTH];
-  trk_t                       table_trk         [WR_TABLE_DEPTH];
-  logic  [WR_TABLE_DEPTH-1:0] table_free;
-  logic  [WR_TABLE_DEPTH-1:0] table_aw_eligible;
-  logic  [WR_TABLE_DEPTH-1:0] chk_match;
-  logic                       aw_take_valid;
-  logic  [       WR_ID_W-1:0] aw_take_id;
-  logic                       b_free_valid;
-  logic  [       WR_ID_W-1:0] b_free_id;
-  logic                       b_free_error;
-  logic                       r_synd_valid;
-  synd_t                      r_synd;
-  logic                       r_synd_take;
-  logic                       b_synd_valid;
-  synd_t                      b_synd;
-  logic                       b_synd_take;
+  logic     [WR_TABLE_DEPTH-1:0] table_valid;
+  line_t                         table_line        [WR_TABLE_DEPTH];
+  trk_t                          table_trk         [WR_TABLE_DEPTH];
+  logic     [WR_TABLE_DEPTH-1:0] table_free;
+  logic     [WR_TABLE_DEPTH-1:0] table_aw_eligible;
+  logic     [WR_TABLE_DEPTH-1:0] chk_match;
+  logic                          aw_take_valid;
+  logic     [       WR_ID_W-1:0] aw_take_id;
+  logic                          b_free_valid;
+  logic     [       WR_ID_W-1:0] b_free_id;
+  logic                          b_free_error;
+  logic                          ar_r_issue_valid;
+  mem_req_t                      ar_r_issue;
+  logic                          r_synd_valid;
+  synd_t                         r_synd;
+  logic                          r_synd_take;
+  logic                          b_synd_valid;
+  synd_t                         b_synd;
+  logic                          b_synd_take;
 
   // ==========================================================================
   // Outstanding-write table
@@ -141,12 +143,16 @@ module cghn_mem
       .hn_axi_araddr   (hn_axi_araddr),
       .hn_axi_arlen    (hn_axi_arlen),
       .hn_axi_arsize   (hn_axi_arsize),
-      .hn_axi_arburst  (hn_axi_arburst)
+      .hn_axi_arburst  (hn_axi_arburst),
+      .ar_r_issue_valid(ar_r_issue_valid),
+      .ar_r_issue      (ar_r_issue)
   );
 
   cghn_mem_r u_r (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .ar_r_issue_valid     (ar_r_issue_valid),
+      .ar_r_issue           (ar_r_issue),
       .axi_hn_rvalid        (axi_hn_rvalid),
       .hn_axi_rready        (hn_axi_rready),
       .axi_hn_rid           (axi_hn_rid),

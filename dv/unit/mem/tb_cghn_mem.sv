@@ -286,6 +286,7 @@ module tb_cghn_mem;
   data_t        w_beat0;
   bit           w_have_beat0;
   int           synd_read_queue    [             $];
+  line_t        synd_read_lines    [             $];
   line_t        synd_write_queue   [             $];
   int           bresp_errors;
   int           bresp_events;
@@ -635,6 +636,7 @@ module tb_cghn_mem;
       end else if (mem_trk_rd_done.error) begin
         reads_failed++;
         synd_read_queue.push_back(e);
+        synd_read_lines.push_back(pool[entry_line[e]]);
         finish_entry(e);
       end else begin
         entry_state[e] = E_READ_CHECK;
@@ -704,7 +706,16 @@ module tb_cghn_mem;
           end
         end
         if (found >= 0) begin
+          if (line_t'(mem_fen_synd.line) != synd_read_lines[found]) begin
+            fail($sformatf(
+                 "read error of entry %0d logged line %h, expected %h",
+                 mem_fen_synd.ident,
+                 mem_fen_synd.line,
+                 synd_read_lines[found]
+                 ));
+          end
           synd_read_queue.delete(found);
+          synd_read_lines.delete(found);
         end
       end else if (mem_fen_synd.src == SYN_MEM_WRITE) begin
         foreach (synd_write_queue[i]) begin
