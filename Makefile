@@ -13,8 +13,8 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 
 include tools/tools.mk
 
-.PHONY: help ci lint test test-unit test-top coverage formal elab \
-        synth pnr gates model measure coverage-report mutants mutants-ci tools-check clean FORCE
+.PHONY: help ci lint test test-unit test-top regress coverage formal elab \
+        synth pnr pnr-lec gates model measure coverage-report mutants mutants-ci tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -69,11 +69,13 @@ help:
 	@echo "make test          unit and top-level tests in both simulators"
 	@echo "make test-unit     unit testbenches only"
 	@echo "make test-top      top-level tests only"
+	@echo "make regress       random tests on many seeds, outside CI"
 	@echo "make coverage      line, branch and cover-point coverage of the RTL"
 	@echo "make formal        formal proofs"
 	@echo "make elab          synthesis lint of every shipped build"
 	@echo "make synth         synthesis and timing of the full-size design"
 	@echo "make pnr           place and route"
+	@echo "make pnr-lec       equivalence of the last layout alone"
 	@echo "make gates         netlist of make pnr: reset from X and one test"
 	@echo "make model         protocol models"
 	@echo "make mutants       every row of the mutant table"
@@ -201,13 +203,17 @@ KNOWN_FAIL   := dv/tests/known_fail.list
 # Names of the known failures, one a line
 KNOWN_NAMES   = sed 's/\#.*//' $(KNOWN_FAIL) 2>/dev/null | awk 'NF { print $$1 }'
 
-# One run a line of the test list, named test.build.seed
+# One run a line of the test list, named test.build.seed. A seed range
+# (first-last) gives one run a seed.
 TOP_RUNS := $(shell awk ' \
   { sub(/#.*/, "") } \
   NF == 0 { next } \
-  NF > 3 || $$2 !~ /^[0-9]+$$/ || ($$3 != "" && $$3 !~ /^(default|min|mid|max)$$/) \
+  { first = $$2; last = $$2; if (split($$2, range, "-") == 2) { first = range[1]; last = range[2] } } \
+  NF > 3 || $$2 !~ /^[0-9]+(-[0-9]+)?$$/ || first + 0 > last + 0 \
+    || ($$3 != "" && $$3 !~ /^(default|min|mid|max)$$/) \
     { print "unparsed-line-" NR ".default.0"; next } \
-  { print $$1 "." ($$3 == "" ? "default" : $$3) "." $$2 }' $(TOP_TESTS) 2>/dev/null)
+  { for (seed = first + 0; seed <= last + 0; seed++) \
+      print $$1 "." ($$3 == "" ? "default" : $$3) "." seed }' $(TOP_TESTS) 2>/dev/null)
 
 run_test_name = $(firstword $(subst ., ,$1))
 run_build     = $(word 2,$(subst ., ,$1))
@@ -390,7 +396,7 @@ define test_summary
 endef
 
 # A full run needs the top-level list, and a named run needs a match.
-top_list_error = $(if $(TEST),$(if $(UNIT_TESTS)$(TOP_RUNS),,no test matches \
+top_list_error = $(if $(TEST),$(if $(strip $(UNIT_TESTS)$(TOP_RUNS)),,no test matches \
                    TEST=$(TEST)),$(if $(wildcard $(TOP_TESTS)),,$(TOP_TESTS) \
                    is missing))
 
@@ -402,6 +408,18 @@ test-unit: $(UNIT_RESULTS)
 
 test-top: $(TOP_RESULTS)
 	$(call test_summary,$^,$(top_list_error))
+
+# ============================================================================
+# Seed sweep
+# ============================================================================
+
+# The random tests on many seeds at every build, outside CI. The sweep list
+# has the form of the top-level list and is run by the same rules.
+REGRESS_TESTS := dv/tests/regress.list
+REGRESS_SIMS  ?= verilator
+
+regress:
+	@$(MAKE) test-top TOP_TESTS=$(REGRESS_TESTS) SIMS="$(REGRESS_SIMS)"
 
 # ============================================================================
 # Coverage
@@ -459,9 +477,13 @@ coverage-report:
 # Measured targets
 # ============================================================================
 
-MEASURE_DIR  := build/measure
-MEASURE_RUNS := miss_latency:MISS_LATENCY throughput:THROUGHPUT \
-                stale_bits:STALE_PCT silent_cluster:FENCE_CYCLES
+MEASURE_DIR     := build/measure
+MEASURE_RUNS    := miss_latency:MISS_LATENCY throughput:THROUGHPUT \
+                   stale_bits:STALE_PCT silent_cluster:FENCE_CYCLES
+
+# The stale-bit measurement runs four walks of the scrubber over 2,048 sets,
+# which is longer than a per-landing test may take.
+MEASURE_TIMEOUT ?= 1800
 
 # Each run of the four-state simulator prints its figure on one line, and a
 # run that fails or prints none fails the target.
@@ -471,7 +493,7 @@ measure:
 	for run in $(MEASURE_RUNS); do \
 	  test=$${run%%:*}; key=$${run##*:}; log=$(MEASURE_DIR)/$$test.log; \
 	  mkdir -p $(MEASURE_DIR)/cache.$$test; \
-	  if timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(TOP_TB),-f $(TOP_TB_LIST) \
+	  if timeout $(MEASURE_TIMEOUT) $(call SIM_RUN,$(TOP_TB),-f $(TOP_TB_LIST) \
 	      +test=$$test +seed=1,1,$(MEASURE_DIR)/cache.$$test) > $$log 2>&1 \
 	      && grep -q 'TEST PASSED' $$log && grep -q "^$$key" $$log; then \
 	    echo "measure: $$(grep -m1 "^$$key" $$log)"; \
@@ -595,6 +617,31 @@ PNR_VARIABLES = DESIGN_CONFIG=$(abspath syn/config.mk) \
                 CGHN_SYN=$(abspath syn) \
                 -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
+# Both steps of the equivalence, in the shell of the recipe that sets status
+define pnr_equivalence
+	echo "pnr: equivalence of synthesis, log in $(PNR_LEC)/rtl/lec.log"; \
+	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/rtl/in $(PNR_LEC)/layout/in; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/rtl/in/net.v; \
+	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/rtl/in/stages; \
+	if $(call LEC_RUN,$(PNR_LEC)/rtl,$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
+	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/rtl/lec.log 2>&1; then \
+	  echo "equivalence of synthesis: proved"; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/rtl/lec.log; \
+	  echo "equivalence of synthesis: FAILED"; status=1; \
+	fi; \
+	echo "pnr: equivalence of layout, log in $(PNR_LEC)/layout/lec.log"; \
+	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/layout/in/golden.v; \
+	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/layout/in/net.v; \
+	if $(call LEC_NET,$(PNR_LEC)/layout,$(TOP),$(SYNTH_LIBS),clk) \
+	    > $(PNR_LEC)/layout/lec.log 2>&1; then \
+	  echo "equivalence of layout: proved"; \
+	else \
+	  tail -n $(LOG_LINES) $(PNR_LEC)/layout/lec.log; \
+	  echo "equivalence of layout: FAILED"; status=1; \
+	fi
+endef
+
 # The flow folder starts empty, because the flow takes the netlist for old.
 # The routed netlist is proved equal to the RTL in two steps that chain: the
 # synthesized netlist against the RTL, guided by the stages of synthesis, and
@@ -625,27 +672,15 @@ pnr:
 	  tail -n $(LOG_LINES) $(PNR_DIR)/report.log; \
 	  echo "layout: FAILED, no summary, see $(PNR_DIR)/report.log"; status=1; \
 	fi; \
-	echo "pnr: equivalence of synthesis, log in $(PNR_LEC)/rtl/lec.log"; \
-	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/rtl/in $(PNR_LEC)/layout/in; \
-	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/rtl/in/net.v; \
-	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/rtl/in/stages; \
-	if $(call LEC_RUN,$(PNR_LEC)/rtl,$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
-	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/rtl/lec.log 2>&1; then \
-	  echo "equivalence of synthesis: proved"; \
-	else \
-	  tail -n $(LOG_LINES) $(PNR_LEC)/rtl/lec.log; \
-	  echo "equivalence of synthesis: FAILED"; status=1; \
-	fi; \
-	echo "pnr: equivalence of layout, log in $(PNR_LEC)/layout/lec.log"; \
-	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/layout/in/golden.v; \
-	cp $(PNR_RESULTS)/6_final.v $(PNR_LEC)/layout/in/net.v; \
-	if $(call LEC_NET,$(PNR_LEC)/layout,$(TOP),$(SYNTH_LIBS),clk) \
-	    > $(PNR_LEC)/layout/lec.log 2>&1; then \
-	  echo "equivalence of layout: proved"; \
-	else \
-	  tail -n $(LOG_LINES) $(PNR_LEC)/layout/lec.log; \
-	  echo "equivalence of layout: FAILED"; status=1; \
-	fi; \
+	$(pnr_equivalence); \
+	exit $$status
+
+# The equivalence alone, on the results of the last make pnr
+pnr-lec:
+	@test -s $(PNR_RESULTS)/6_final.v \
+	  || { echo "pnr-lec: FAILED, no routed netlist, run make pnr"; exit 1; }
+	@status=0; \
+	$(pnr_equivalence); \
 	exit $$status
 
 # ============================================================================
