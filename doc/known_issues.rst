@@ -21,23 +21,17 @@ so CI reports them without failing.
 
    * - Item
      - Reason
-   * - Stale presence bits above target
-     - ``stale_bits`` (``make measure``) gives 11.41% stale presence bits
-       against the target of under 10%, with six clusters caching 2,048
-       lines each over a pool of twice their capacity, 30% of clean lines
-       dropped silently and one probe per 16 cycles, the first two walks left
-       out. The first attempt let a deferred probe keep its interval and
-       counted deferrals in ``CNT_DEFERRED``, the second made replacement
-       take untouched SC entries first. The scrubber still probes once per
-       21 cycles at an interval of 16 under this load, because a probe waits
-       behind requests for an op slot and is deferred when no internal entry
-       is free. ``stale_bits_short`` (11.22%, one walk) and
-       ``stale_bits_stress`` (40.75%, 384 lines cached in 16,384 entries, so
-       stale by construction) stay in the suite as known failures.
    * - Timing at 333 MHz
-     - See section 2 for the figure of ``make synth``. The tracker paths
-       close with about 10 ps of margin, and the remaining failing endpoints
-       are listed there.
+     - ``make synth`` gives a worst setup slack of -225.5 ps (total -44.5 ns)
+       at the slow corner, against -289 ps (total -144 ns) before this
+       release. The 20 worst paths that it reports all run from the count of a
+       cluster's request FIFO through admission (cluster choice, bank check,
+       hazard CAM) into a tracker entry's next state. The first attempt made
+       retirement two cycles and registered every result of the snoop filter
+       and every counter event, the second picked the admitted cluster and
+       the next free entry from registers. On the tracker's own branch the
+       worst slack was -129.7 ps, and it grew when the lost-line table and
+       the per-target snoop ports were merged.
    * - Cell count
      - ``make synth`` counts about 255,000 cells at the default build
        against the plan's 40,000 to 80,000. The tracker entries, the
@@ -56,15 +50,21 @@ so CI reports them without failing.
        buffers (11% of the area), most of them on input ports, because the
        port minimum delays do not credit the clock insertion delay of the
        neighbours.
-   * - Memory read error entries
-     - ``memory_error_line``: the syndrome entry of a memory read error holds
-       0 as the line and as the cluster, where section 13.1 of the
-       specification gives the line of the read.
-   * - Fault tests at the smallest build
-     - ``fault_fatal`` at the min build (seed 2) fired the snoop filter
-       assertion on the tag of an update op about 13 cycles after a fence.
-       The cause is an update op sent by a request that the snoop filter
-       refused and that holds no way.
+   * - Retirement after a fence in the fault tests
+     - ``fault_fatal`` (default seed 2, min seed 1) and ``fault_mix``
+       (default seed 1) stop on the tracker checker's "retire cycle of an
+       entry that is not finished". A fence that comes between the pick and
+       the retire cycle of an entry can make the entry need an update op
+       after it was picked, and it retires without one. At the min build the
+       checker on the tag of an update op fires as well. Whether a line can
+       be left unpoisoned this way is not settled, so it is treated as a
+       possible data fault. The other seeds and builds of both tests pass.
+   * - Directed case of the victim hang
+     - ``case_hang_inherited_way`` no longer reaches its set-up: the read of
+       B now moves a poisoned way into the lost-line table instead of
+       back-invalidating A, so the case fails at every build. The hang that
+       it was written for is covered by ``sf_victim`` at the min build and
+       by ``hang_one_set_owned``, which pass.
    * - Specification gaps found by the fault tests
      - The tests accept both readings where the specification is silent:
        whether a unique grant that was decided but never delivered to a
@@ -134,3 +134,14 @@ named.
    * - Flits to a cluster in the cycle its coh_ack falls
      - The output ports stop on the next value of ``coh_ack``
        (``fault_fatal``, ``fault_mix``).
+   * - Stale presence bits above target
+     - ``stale_bits`` (``make measure``) gives 8.29% with clusters of 2,048
+       lines, after the scrub interval was made to hold under load and
+       replacement was made to take untouched SC entries first. The earlier
+       figure of 39.22% came from caches of 64 lines, which
+       ``stale_bits_stress`` still runs as a stress test.
+   * - Log entries of refused SRSP flits, set-full errors and memory read
+       errors
+     - Each entry now carries the identifier and word 1 that section 13.1
+       of the specification gives (``fault_recoverable``,
+       ``lost_table_full``, ``memory_error_line``).
