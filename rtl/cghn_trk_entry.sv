@@ -201,6 +201,8 @@ module cghn_trk_entry
   cl_vec_t     requester_bit;
   sf_update_t  update;
   logic        upd_needed;
+  logic        req_fenced_now;
+  logic        req_fenced_q;
   logic        wait_active;
   cl_t         wait_cluster;
 
@@ -268,7 +270,19 @@ module cghn_trk_entry
   assign maint = is_req
       && (entry_q.op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID});
   assign maint_flush = maint && (entry_q.dec_err == ERR_NONE);
-  assign req_fenced = is_req && fen_all_fenced[entry_q.cluster];
+  // The retire cycle sees the requester's fence as it was at the pick, so a
+  // fence that arrives in between adds no write or update to a finished entry.
+  // The fence walk then clears the fenced cluster's bits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_fenced_q <= 1'b0;
+    end else begin
+      req_fenced_q <= req_fenced_now;
+    end
+  end
+
+  assign req_fenced_now = is_req && fen_all_fenced[entry_q.cluster];
+  assign req_fenced = retire_this ? req_fenced_q : req_fenced_now;
   assign source_fenced = fen_all_fenced[entry_q.data_source];
   assign requester_bit = cl_onehot(entry_q.cluster);
 
