@@ -6,24 +6,34 @@
   // Inherited way
   // ==========================================================================
 
-  // Poisons every way of a set but the first tag's, through a fenced owner
-  task automatic poison_other_ways(int set, int fenced, int prober);
-    int ticket;
-    cl[fenced].cache_lines = 16 * SF_WAYS;
-    for (int tag = 1; tag < SF_WAYS; tag++) begin
-      do_request(fenced, REQ_READ_UNIQUE, line_at(set, tag), END_DATA, GRANT_UC, 1'b1);
+  localparam int TABLE_FILL_FIRST_SET = 180;
+
+  // Poisons every way but the first tag's of each listed set through a
+  // fenced owner. The lost-line table is then filled from sets of its own,
+  // so that no poisoned way of a listed set can move out to make room.
+  task automatic poison_sets_table_full(int sets[$], int fenced, int reader);
+    line_key_t lines[$];
+    foreach (sets[i]) begin
+      for (int tag = 1; tag < SF_WAYS; tag++) lines.push_back(line_at(sets[i], tag));
     end
-    cl[fenced].silent = 1'b1;
-    ticket = cl[prober].read_shared(line_at(set, 1));
-    wait_done(prober, ticket);
-    expect_result(prober, ticket, END_ERROR, GRANT_I, ERR_POISON);
-    wait_fenced(fenced);
-    wait_walk_done();
+    for (int set = 0; set < LOST_ENTRIES; set++) begin
+      for (int tag = 0; tag < SF_WAYS; tag++) begin
+        lines.push_back(line_at(TABLE_FILL_FIRST_SET + set, tag));
+      end
+    end
+    fence_owner_of(lines, fenced, reader);
+    cl[reader].cache_lines = LOST_ENTRIES + 8;
+    for (int set = 0; set < LOST_ENTRIES; set++) begin
+      do_request(reader, REQ_READ_SHARED, line_at(TABLE_FILL_FIRST_SET + set, SF_WAYS), END_DATA,
+                 GRANT_UC);
+    end
+    expect_lost_status(LOST_ENTRIES, 1, -1);
   endtask
 
   // A read of line A chains behind the back-invalidation of A and inherits
   // its emptied way. Every other way of the set is poisoned, so that way is
-  // the only one that the read of A, and after it the read of B, can take.
+  // the only one that the read of A, and after it the read of B, can take,
+  // because the lost-line table is full.
   task automatic test_case_hang_inherited_way();
     int        fenced;
     int        owner;
@@ -39,9 +49,8 @@
     set    = 90;
     line_a = line_at(set, 0);
     line_b = line_at(set, SF_WAYS);
-    reg_write(REG_TIMEOUT, 32'd256);
     join_clusters(CL_ALL);
-    poison_other_ways(set, fenced, owner);
+    poison_sets_table_full('{set}, fenced, owner);
 
     // A dirty in the last healthy way
     do_request(owner, REQ_READ_UNIQUE, line_a, END_DATA, GRANT_UC, 1'b1);
@@ -76,37 +85,26 @@
   localparam int ADMIT_WAKE_FIRST_SET = 40;
 
   // A read of B is admitted while the read of A holds the only healthy way
-  // of the set, so B parks and the retirement of A must wake it. The gap
-  // between the two reads is swept over the life of A, so that A retires in
-  // the admission cycle of B in one of the attempts.
+  // of the set and the lost-line table is full, so B parks and the
+  // retirement of A must wake it. The gap between the two reads is swept
+  // over the life of A, so that A retires in the admission cycle of B in
+  // one of the attempts.
   task automatic test_case_hang_admit_wake();
-    int        fenced;
-    int        owner;
-    int        ticket;
+    int fenced;
+    int owner;
+    int sets[$];
     fenced = last_cluster();
     owner  = 0;
     need_clusters(2);
-    reg_write(REG_TIMEOUT, 32'd256);
     u_mem.fixed_latency = 1'b1;
     u_mem.fixed_cycles  = 8;
     join_clusters(CL_ALL);
-
-    // Every way but the first tag's poisoned in each set
-    cl[fenced].cache_lines = ADMIT_WAKE_ATTEMPTS * SF_WAYS;
     for (int attempt = 0; attempt < ADMIT_WAKE_ATTEMPTS; attempt++) begin
-      for (int tag = 1; tag < SF_WAYS; tag++) begin
-        do_request(fenced, REQ_READ_UNIQUE, line_at(ADMIT_WAKE_FIRST_SET + attempt, tag), END_DATA,
-                   GRANT_UC, 1'b1);
-      end
+      sets.push_back(ADMIT_WAKE_FIRST_SET + attempt);
     end
-    cl[fenced].silent = 1'b1;
-    ticket = cl[owner].read_shared(line_at(ADMIT_WAKE_FIRST_SET, 1));
-    wait_done(owner, ticket);
-    expect_result(owner, ticket, END_ERROR, GRANT_I, ERR_POISON);
-    wait_fenced(fenced);
-    wait_walk_done();
+    poison_sets_table_full(sets, fenced, owner);
 
-    cl[owner].cache_lines = 2 * ADMIT_WAKE_ATTEMPTS;
+    cl[owner].cache_lines = LOST_ENTRIES + 2 * ADMIT_WAKE_ATTEMPTS;
     for (int attempt = 0; attempt < ADMIT_WAKE_ATTEMPTS; attempt++) begin
       line_key_t line_a;
       line_key_t line_b;
