@@ -59,6 +59,19 @@ so CI reports them without failing.
        checker on the tag of an update op fires as well. Whether a line can
        be left unpoisoned this way is not settled, so it is treated as a
        possible data fault. The other seeds and builds of both tests pass.
+   * - Stale memory after a fence at the smallest build
+     - ``fault_fatal`` at the min build, seed 3 (found by ``make regress``),
+       ends with memory holding an older value of line 0x000106a4 than the
+       last one written, after a misbehaving cluster that held lines was
+       fenced. This is a data error. Its cause is not found. The run is in
+       the test list and carried as a known failure under ``fault_fatal``.
+   * - Seed sweep
+     - ``make regress`` passed 40 of 40 runs at the min build and 50 of 50 at
+       the default build on the design before the lost-line table, the
+       per-target snoops and the two-cycle retirement were merged, and the
+       fault tests at the min build on the merged design except the run
+       above. The sweep was not run at the mid and max builds, nor again on
+       the release design.
    * - Directed case of the victim hang
      - ``case_hang_inherited_way`` no longer reaches its set-up: the read of
        B now moves a poisoned way into the lost-line table instead of

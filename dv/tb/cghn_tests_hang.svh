@@ -16,18 +16,18 @@
     foreach (sets[i]) begin
       for (int tag = 1; tag < SF_WAYS; tag++) lines.push_back(line_at(sets[i], tag));
     end
-    for (int set = 0; set < LOST_ENTRIES; set++) begin
+    for (int set = 0; set < cghn_pkg::LOST_ENTRIES; set++) begin
       for (int tag = 0; tag < SF_WAYS; tag++) begin
         lines.push_back(line_at(TABLE_FILL_FIRST_SET + set, tag));
       end
     end
     fence_owner_of(lines, fenced, reader);
-    cl[reader].cache_lines = LOST_ENTRIES + 8;
-    for (int set = 0; set < LOST_ENTRIES; set++) begin
+    cl[reader].cache_lines = cghn_pkg::LOST_ENTRIES + 8;
+    for (int set = 0; set < cghn_pkg::LOST_ENTRIES; set++) begin
       do_request(reader, REQ_READ_SHARED, line_at(TABLE_FILL_FIRST_SET + set, SF_WAYS), END_DATA,
                  GRANT_UC);
     end
-    expect_lost_status(LOST_ENTRIES, 1, -1);
+    expect_lost_status(cghn_pkg::LOST_ENTRIES, 1, -1);
   endtask
 
   // A read of line A chains behind the back-invalidation of A and inherits
@@ -104,7 +104,7 @@
     end
     poison_sets_table_full(sets, fenced, owner);
 
-    cl[owner].cache_lines = LOST_ENTRIES + 2 * ADMIT_WAKE_ATTEMPTS;
+    cl[owner].cache_lines = cghn_pkg::LOST_ENTRIES + 2 * ADMIT_WAKE_ATTEMPTS;
     for (int attempt = 0; attempt < ADMIT_WAKE_ATTEMPTS; attempt++) begin
       line_key_t line_a;
       line_key_t line_b;

@@ -135,5 +135,7 @@ The four figures of `make measure` come from the four-state simulator on
 the release design, seed 1. The layout, `make gates` and the
 equivalence figures were measured on the design before the final merges of
 the tracker and snoop engine, and were not run again. `make regress` was run
-at the min build before the final merges (40 of 40 runs passed), and not
-again at every build.
+at the min and default builds (90 of 90 runs passed) before the final
+merges, and its fault tests at the min build after them, where
+`fault_fatal` seed 3 ends with a stale memory line (listed in
+`doc/known_issues.rst`). It was not run at the mid and max builds.
