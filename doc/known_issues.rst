@@ -50,21 +50,13 @@ so CI reports them without failing.
        buffers (11% of the area), most of them on input ports, because the
        port minimum delays do not credit the clock insertion delay of the
        neighbours.
-   * - Retirement after a fence in the fault tests
-     - ``fault_fatal`` (default seed 2, min seed 1) and ``fault_mix``
-       (default seed 1) stop on the tracker checker's "retire cycle of an
-       entry that is not finished". A fence that comes between the pick and
-       the retire cycle of an entry can make the entry need an update op
-       after it was picked, and it retires without one. At the min build the
-       checker on the tag of an update op fires as well. Whether a line can
-       be left unpoisoned this way is not settled, so it is treated as a
-       possible data fault. The other seeds and builds of both tests pass.
    * - Stale memory after a fence at the smallest build
      - ``fault_fatal`` at the min build, seed 3 (found by ``make regress``),
        ends with memory holding an older value of line 0x000106a4 than the
        last one written, after a misbehaving cluster that held lines was
        fenced. This is a data error. Its cause is not found. The run is in
-       the test list and carried as a known failure under ``fault_fatal``.
+       the test list as ``fault_fatal.min.3`` and carried as a known
+       failure.
    * - Seed sweep
      - ``make regress`` passed 40 of 40 runs at the min build and 50 of 50 at
        the default build on the design before the lost-line table, the
@@ -72,12 +64,6 @@ so CI reports them without failing.
        fault tests at the min build on the merged design except the run
        above. The sweep was not run at the mid and max builds, nor again on
        the release design.
-   * - Directed case of the victim hang
-     - ``case_hang_inherited_way`` no longer reaches its set-up: the read of
-       B now moves a poisoned way into the lost-line table instead of
-       back-invalidating A, so the case fails at every build. The hang that
-       it was written for is covered by ``sf_victim`` at the min build and
-       by ``hang_one_set_owned``, which pass.
    * - Specification gaps found by the fault tests
      - The tests accept both readings where the specification is silent:
        whether a unique grant that was decided but never delivered to a
@@ -158,3 +144,8 @@ named.
      - Each entry now carries the identifier and word 1 that section 13.1
        of the specification gives (``fault_recoverable``,
        ``lost_table_full``, ``memory_error_line``).
+   * - Retirement after a fence
+     - A fence between the pick and the retire cycle of an entry made the
+       entry need an update op after it was picked. The requester's fence is
+       now held at its pick value in the retire cycle (``fault_fatal``,
+       ``fault_mix``).
