@@ -29,6 +29,8 @@ cghn_pkg.sv
 cghn_fifo.sv
 cghn_first_one.sv
 cghn_rr_arb.sv
+fakeregfile_64x64.sv
+cghn_ram_1r1w.sv
 cghn_mem_match.sv
 cghn_mem_wtab.sv
 cghn_mem_ar.sv
@@ -44,6 +46,8 @@ cghn_mem.sv
 ../rtl/prim/cghn_fifo.sv
 ../rtl/prim/cghn_first_one.sv
 ../rtl/prim/cghn_rr_arb.sv
+../rtl/macro/fakeregfile_64x64.sv
+../rtl/prim/cghn_ram_1r1w.sv
 ../rtl/cghn_mem_match.sv
 ../rtl/cghn_mem_wtab.sv
 ../rtl/cghn_mem_ar.sv
