@@ -64,6 +64,16 @@ so CI reports them without failing.
        fault tests at the min build on the merged design except the run
        above. The sweep was not run at the mid and max builds, nor again on
        the release design.
+   * - Cluster of memory error entries
+     - Memory read and write error entries name cluster 0, because the
+       memory port does not know the requester, while section 13.1 of the
+       specification asks for the cluster concerned. The tests pass only
+       because their requester is cluster 0.
+   * - Poison after CompAck
+     - A fenced requester that already had a unique grant poisons its line
+       even when it had sent its CompAck, while section 9.4 of the
+       specification poisons only when no CompAck was sent. The line is then
+       refused although its data may be intact in memory or another cache.
    * - Specification gaps found by the fault tests
      - The tests accept both readings where the specification is silent:
        whether a unique grant that was decided but never delivered to a
