@@ -70,10 +70,12 @@ so CI reports them without failing.
        specification asks for the cluster concerned. The tests pass only
        because their requester is cluster 0.
    * - Poison after CompAck
-     - A fenced requester that already had a unique grant poisons its line
-       even when it had sent its CompAck, while section 9.4 of the
-       specification poisons only when no CompAck was sent. The line is then
-       refused although its data may be intact in memory or another cache.
+     - A reading of the tracker shows that it poisons the line of a fenced
+       requester that had a unique grant whether or not its CompAck had
+       arrived, while section 9.4 of the specification names only the case
+       without a CompAck. The fence walk poisons a line that the cluster
+       owned in either case, and whether any outcome differs has not been
+       checked by a test.
    * - Specification gaps found by the fault tests
      - The tests accept both readings where the specification is silent:
        whether a unique grant that was decided but never delivered to a
