@@ -57,6 +57,20 @@ so CI reports them without failing.
        fenced. This is a data error. Its cause is not found. The run is in
        the test list as ``fault_fatal.min.3`` and carried as a known
        failure.
+   * - Presence bit missing after a lost-line move
+     - ``lost_readout`` at the default build, seed 1, fails in Verilator:
+       the presence check finds cluster 0 holding line 0x00011087 in S while
+       the snoop filter has no entry for it. The same run passes in the
+       four-state simulator. The presence check does not yet look at the
+       lost-line table or at back-invalidations in flight, so this may be a
+       check that runs too early or a real loss of a presence bit, and it is
+       treated as a possible coherence fault until the cause is found.
+   * - Further sweep failures on the merged design
+     - A sweep of the fault tests on the merged design, made before the
+       last tracker fix, also saw a read of a poisoned line served without
+       error 8 (``fault_fatal`` default seed 5) and a run that did not reach
+       its corner (``scrub_crossing`` min seed 2). These seeds are not in the
+       test list and were not run again after the last merges.
    * - Seed sweep
      - ``make regress`` passed 40 of 40 runs at the min build and 50 of 50 at
        the default build on the design before the lost-line table, the

@@ -128,7 +128,7 @@ the make target that measured it. `doc/known_issues.rst` lists every miss.
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | no answer in 1,500 s (missed) | `make pnr` |
 | Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
-| Mutants killed | 30 of 30 | see CI (27 rows left) | `make mutants-ci` (run by `make ci`) |
+| Mutants killed | 30 of 30 | 27 of 27 (three rows left the table, see known issues) | `make mutants-ci` (run by `make ci`) |
 | Cover points hit | 49 of 49 | 48 of 49 (missed) | `make coverage-report` (run by `make ci`) |
 
 The four figures of `make measure` come from the four-state simulator on
