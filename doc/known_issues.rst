@@ -127,6 +127,11 @@ so CI reports them without failing.
        pipeline model still shows the tracker taking a decision in the decide
        cycle, not two cycles later, and was not rerun after the decision
        register, the two-cycle retirement or the lost-line table were added.
+   * - Verilator run time at the largest build
+     - ``sf_victim``, ``fault_recoverable`` and ``fault_fatal`` at the max
+       build run past the 300 s test limit in Verilator, whose models are
+       compiled without C++ optimisation, while they pass in the four-state
+       simulator. They are carried as known failures by run name.
    * - CI time
      - The Verilator builds of the full design take several minutes each,
        so ``make ci`` runs past the ten-minute aim (see the README for the
