@@ -132,6 +132,13 @@ so CI reports them without failing.
        build run past the 300 s test limit in Verilator, whose models are
        compiled without C++ optimisation, while they pass in the four-state
        simulator. They are carried as known failures by run name.
+   * - Snoop filter testbench in Verilator
+     - The Verilator build of ``tb_cghn_sf`` runs past the 2,400 s build
+       limit since the decision register, the touched-bit victim order and
+       the lost-line table were added, so the testbench runs in the
+       four-state simulator only. ``make test`` reports it as a known
+       failure (``VL_UNIT_SKIP`` in the Makefile). Its line coverage is
+       missing from the merged coverage data.
    * - CI time
      - The Verilator builds of the full design take several minutes each,
        so ``make ci`` runs past the ten-minute aim (see the README for the
