@@ -140,9 +140,10 @@ so CI reports them without failing.
        failure (``VL_UNIT_SKIP`` in the Makefile). Its line coverage is
        missing from the merged coverage data.
    * - CI time
-     - The Verilator builds of the full design take several minutes each,
-       so ``make ci`` runs past the ten-minute aim (see the README for the
-       last time).
+     - The last full run of ``make ci`` on a clean clone took over 30
+       minutes on a machine shared with other runs, most of it in the
+       Verilator builds of the four builds and their runs at the max build,
+       against the half-hour aim.
 
 2 Closed in this release
 ========================

@@ -129,7 +129,8 @@ the make target that measured it. `doc/known_issues.rst` lists every miss.
 | Synthesized netlist equal to RTL | proved | no answer in 1,500 s (missed) | `make pnr` |
 | Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
 | Mutants killed | 30 of 30 | 27 of 27 (three rows left the table, see known issues) | `make mutants-ci` (run by `make ci`) |
-| Cover points hit | 49 of 49 | 48 of 49 (missed) | `make coverage-report` (run by `make ci`) |
+| Line and branch coverage | 90% | 99.3% and 98.7% | `make coverage-report` (run by `make ci`) |
+| Cover points hit | 50 of 50 | 49 of 50 (missed) | `make coverage-report` (run by `make ci`) |
 
 The four figures of `make measure` come from the four-state simulator on
 the release design, seed 1. The layout, `make gates` and the
