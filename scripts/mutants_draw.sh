@@ -212,6 +212,11 @@ test_of_line() {
   for list in dv/unit/*/tb_"$unit".f; do
     [ -f "$list" ] && test=tb_$unit
   done
+
+  # A file with a testbench of its own goes to that testbench
+  for list in dv/unit/*/tb_"$(basename "$1" .sv)".f; do
+    [ -f "$list" ] && test=tb_$(basename "$1" .sv)
+  done
   if [ "$test" = - ]; then
     test=$(perl -e "$test_program" "$1" "$2" "$coverage"/unit.*.dat)
   fi
