@@ -177,42 +177,75 @@ The message model leaves the following out.
 ------------
 
 One bank is modelled with one set of one or two ways and two lines that map
-to it. Each way holds a valid bit, a tag and a token that stands for the state
-and presence bits. Every op changes the token of the line it touches, so a
-lost or stale write shows as a wrong token.
+to it. Each way holds a valid bit, a tag, a token that stands for the state
+and presence bits, a poison mark and, on a poisoned way, whether sharers
+remain. Every op changes the token of the line it touches, so a lost or
+stale write shows as a wrong token.
 
-The pipe has four stages. An op is admitted in the admit stage and reads the
-array in that cycle, the data is in the read stage, the decide stage computes
-the new set value, and the write stage writes it. The array has one port, so
-admission into the bank is skipped in a cycle in which the op of the write
-stage writes. The bank arbiter serves update ops, then the scrub update, then
-replays, then new requests, then scrub probes.
+The pipe has the four stages of the microarchitecture (issue, read, decide,
+write). An op is issued and reads the array in the same cycle, the data and
+the lost-line compare are in the read stage, the decide stage computes the
+new set value, and the write stage writes it. The array has one port, so an
+op is not issued in a cycle in which the op of the write stage writes. The
+bank arbiter serves update ops, then the scrub update, then replays, then
+new requests, then scrub probes.
 
-The tracker holds one request per line, a back-invalidation flag per line and
-one scrub entry. A request is checked against the hazard CAM at admission
-(live back-invalidation or scrub) and waits on a hit. The admit stage takes
-the pinned ways from the tracker. In the decide stage a lookup takes the
-newest set value from the op in the write stage, compares its line with the
-lines claimed by that op, hits or allocates, spawns a back-invalidation for a
-valid unpinned victim and installs the new line at once, or parks. A live
-request ends with or without an update op, and the update op carries its way
-and tag. A scrub probe creates the scrub entry in the decide stage and queries
-the valid unpinned ways. The scrub update changes every queried line.
-Requests, the end of a transaction, back-invalidation retirement and scrub
-answers happen at any cycle.
+The tracker holds one request per line, a back-invalidation entry per line
+and one scrub entry, and sees the snoop filter only through the decision
+register. The decide stage stores its result for the tracker in the op, and
+the tracker applies it when the op is in the write stage, so a decision is
+shown to ops issued from the second cycle after its decide cycle. The ways
+that the tracker pins are taken at issue, and the ways held by the op in
+the write stage are merged in the read and in the decide stage. A request
+is checked against the hazard CAM at issue and waits behind a live
+back-invalidation or scrub entry. In the decide stage an op takes the newest
+set value from the op in the write stage or from the last write, compares
+its line with the lines claimed by the op in the write stage and with the
+tracker's internal entries, and hits, allocates, spawns a back-invalidation
+for a valid unpinned victim and installs the new line at once, moves a
+poisoned way into the lost-line table, parks, or gets an error. A spawn
+takes the offered internal entry, which is absent while another spawn is in
+the decision register. A retried op whose claimer has retired by the time
+its decision arrives is replayed.
 
-A ghost copy of every line's entry is updated in the decide stage of each op.
-The model checks that every decide sees exactly the ghost entries (no stale
-and no missing entry), that the array equals the ghost copy when the pipe is
-empty, that an update op finds its tag in its way, that no line holds two
-ways, that no line has a request transaction together with a
-back-invalidation or scrub query, and that every request completes (rumur
-liveness).
+Retirement takes a pick cycle and a retire cycle, one entry at a time, and
+the model lets the arbiter pick any finished entry. The retire cycle wakes
+every parked lookup and the request waiting on the line, and marks every
+request in its lookup phase (issue to decision), so that a park decided
+meanwhile is replayed. A live request ends with or without an update op,
+and an update op keeps the token, clears the way, or poisons it with or
+without sharers. A scrub probe moves a poisoned way into the table when the
+table has more than LOST_ENTRIES/4 free entries, spawns a
+back-invalidation instead of its scrub when the moved way has sharers, and
+otherwise creates the scrub entry and queries the valid unpinned ways. A
+MakeInvalid of a lost line clears it in its decide cycle, and software can
+clear a lost line at any time. Requests, the end of a transaction,
+back-invalidation ends and scrub answers happen at any cycle.
+
+A ghost copy of every line's entry, poison mark and table entry is updated
+in the decide stage of each op. The model checks the following:
+
+* every decide sees exactly the ghost entries (no stale, missing or wrongly
+  marked entry) and the ghost table;
+* the array equals the ghost copy when the pipe is empty;
+* a poisoned line is held either in the snoop filter or in the table, never
+  in both and never in neither, until MakeInvalid or software clears it;
+* the table never holds more than LOST_ENTRIES lines, and no two spawns take
+  one internal entry;
+* an update op finds its tag in its way, and no line holds two ways;
+* no line has a request transaction together with a back-invalidation or
+  scrub query;
+* a parked lookup always has a live entry whose retirement wakes it, and a
+  waiting request always has the entry that it waits behind, so a lost
+  wake-up shows at once;
+* every request completes (rumur liveness, in the runs without poison).
 
 3.2 Configurations and Results
 ------------------------------
 
-The table below gives the pipeline runs.
+The table below gives the pipeline runs. Each run was compiled with
+``-O2 -mcx16`` and measured on the shared eight-core machine while it was
+heavily loaded.
 
 .. list-table:: Pipeline model runs
    :header-rows: 1
@@ -225,13 +258,25 @@ The table below gives the pipeline runs.
      - Result
    * - sfpipe_1
      - 1 way, tokens 0 to 2, scrub probes, liveness
-     - 123,123
-     - 2 s
+     - 59,613
+     - 16 s
      - pass
    * - sfpipe_2
      - 2 ways, tokens 0 and 1, scrub probes, liveness
-     - 800,827
-     - 11 s
+     - 187,211
+     - 28 s
+     - pass
+   * - sflost_1
+     - 1 way, tokens 0 and 1, poisoning with and without sharers, a
+       lost-line table of one entry, software clears, no liveness
+     - 328,476
+     - 7 s
+     - pass
+   * - sflost_2
+     - 2 ways, token 0 only, poisoning with and without sharers, a
+       lost-line table of one entry, software clears, no liveness
+     - 1,044,385
+     - 32 s
      - pass
 
 3.3 Left Out
@@ -239,8 +284,20 @@ The table below gives the pipeline runs.
 
 The pipeline model has one bank and one set, so it leaves out bank-aware
 admission, other banks and the init and fence walks. Replacement takes the
-first eligible way and ignores the age bits. Poisoned entries, the protocol
-table itself and the message timing are in the message model only.
+first eligible way and ignores the touched bits and the round-robin pointer.
+The protocol table itself and the message timing are in the message model
+only. A UQ or OW victim is replaced at once, as an SC victim is, because its
+wait for the back-invalidation is in the message model. A lookup that gets
+an error holds no way. The lost-line table has one entry, so the reserve of
+LOST_ENTRIES/4 entries for lookups is zero, and the register clear acts in
+one step, without the shown bit and the registered compare. The ``FILTER``
+flag and the pass flag are left out. No run reaches two spawns in
+consecutive decide cycles, because the first spawn claims or pins every line
+that a second could take with two lines (a run with three lines and one
+internal entry, 421,349 states, did not reach it either), so
+``OFFER_HELD`` is modelled but not shown to be needed. The two runs with poison drop the
+liveness check, whose proof was still 450,000 constraints short after a
+minute in a first try, and rely on the two wake-up invariants instead.
 
 4 Findings
 ==========
@@ -248,8 +305,12 @@ table itself and the message timing are in the message model only.
 Each finding below was shown by a counterexample with the named rule off and
 is gone with the rule on. Findings 1 to 5 are the cases that a second reading
 of the protocol raised, finding 9 was found by the msg_pair run itself, and
-findings 6 to 8 by the pipeline model. The rule constants are listed so that the run can be
-repeated (set the constant to ``false`` in a copy of the model).
+findings 6 to 8, 10 and 11 by the pipeline model. Finding 7 was first found
+against a pipeline without the decision register and shown again with it,
+in sfpipe_1 and in a two-way run with poison with ``HELD_MERGE`` off.
+Finding 10 was shown in sfpipe_1 and finding 11 in sflost_1. The rule
+constants are listed so that the run can be repeated (set the constant to
+``false`` in a copy of the model).
 
 .. list-table:: Findings
    :header-rows: 1
@@ -300,12 +361,12 @@ repeated (set the constant to ``false`` in a copy of the model).
      - ``BYPASS_LAST_WRITE``
      - model_sfpipe_bypass_gap
    * - 7
-     - A lookup allocates a way in the decide stage. An op admitted in that
-       cycle took the pinned ways from the tracker before the record existed
-       and decides after the lookup has left the pipe, so it takes the way as
-       a victim or queries it.
+     - A lookup allocates a way in the decide stage. An op issued in that
+       cycle or the next took the pinned ways from the tracker before the
+       tracker showed the record, so it takes the way as a victim or queries
+       it unless the held way of the op in the write stage is merged.
      - one transaction
-     - ``PIN_AT_DECIDE``
+     - ``HELD_MERGE``
      - model_sfpipe_pinned_window
    * - 8
      - A back-invalidation or scrub entry is created in a decide stage. A
@@ -321,6 +382,22 @@ repeated (set the constant to ``false`` in a copy of the model).
      - read value (msg_pair)
      - ``OWNER_UPGRADE_POISONS``
      - model_owner_upgrade_fenced
+   * - 10
+     - A lookup is issued while another transaction holds the only way, so
+       its pinned ways include that way. The transaction retires before the
+       lookup's decision reaches the tracker, and the lookup is parked with
+       no live entry left to wake it.
+     - a parked lookup has an entry whose retirement wakes it
+     - ``RETIRE_NOTE``
+     - case_hang_admit_wake
+   * - 11
+     - A lookup moves a poisoned line into the lost-line table and installs
+       its own line in the way. The lookup of the moved line one op behind
+       compared its line with the table in the read stage, before the entry
+       was written, and would install the line as a clean miss.
+     - decide misses a lost line
+     - ``MOVE_CLAIM``
+     - model_sfpipe_move_claim
 
 A set full of poisoned entries behaves as the specification states. A miss into such a set gets an error response for a
 line that the fenced cluster never held. No rule can avoid this without
@@ -345,10 +422,13 @@ specification left a choice, the reason for it in one sentence.
    back-invalidation and scrub entries in the tracker, not only with the
    claims of older ops still in the pipe. An entry created in the cycle in
    which a lookup is admitted is otherwise seen by neither check.
-3. The pinned ways that the decide stage uses are those of the tracker in the
-   decide cycle (plus the ways held by older ops in the pipe). A mask taken at
-   admission misses a way recorded by an op that decided after that
-   admission.
+3. The pinned ways that the decide stage uses are those that the tracker
+   shows at issue, plus the ways held by older ops that decided in the issue
+   cycle or later, which are in the write stage while the op is in the read
+   or the decide stage and are merged there. The tracker shows a decision
+   from the second cycle after its decide cycle, so a mask taken at issue
+   alone misses a way recorded by an op that decided up to one cycle
+   before.
 4. The decide stage takes the newest set value from the op in the write stage
    and, if none, from the set value written in the previous cycle, before it
    falls back to the array data. An op admitted two cycles after another op
@@ -443,3 +523,6 @@ the rules of section 5. The table below lists them.
      - finding 7, pinned way recorded after admission
    * - model_sfpipe_claim_window.txt
      - finding 8, internal entry created in the cycle of admission
+   * - model_sfpipe_move_claim.txt
+     - finding 11, lookup of a line one op behind its move into the
+       lost-line table

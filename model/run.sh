@@ -19,6 +19,8 @@ msg_pair  cghn_msg    --bound=34 CLUSTERS=2 FENCE_CL=1 ADDRS=2 WAYS=2 VALUES=2 W
 msg_set   cghn_msg    --bound=32 CLUSTERS=2 FENCE_CL=1 ADDRS=2 WAYS=1 VALUES=2 WRITES=1 UP_ON=false EVICT_ON=false CS_ON=false CI_ON=false ROGUE_ON=false SCRUB_ON=false LIVE_ON=false
 sfpipe_1  cghn_sfpipe -         WAYS=1
 sfpipe_2  cghn_sfpipe -         WAYS=2 TOKENS=2
+sflost_1  cghn_sfpipe -         WAYS=1 TOKENS=2 POISON_ON=true SHARERS_ON=true LOST_CLEAR_ON=true LIVE_ON=false
+sflost_2  cghn_sfpipe -         WAYS=2 TOKENS=1 POISON_ON=true SHARERS_ON=true LOST_CLEAR_ON=true LIVE_ON=false
 '
 
 run_config() {
