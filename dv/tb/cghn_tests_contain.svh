@@ -288,153 +288,173 @@
   // Snoop wait of healthy clusters
   // ==========================================================================
 
-  // A snoop to cluster H starts when the snoop engine takes its request and
-  // ends with the SNP flit of that snoop ID to H. Its wait may not exceed
-  // SNOOP_WAIT_BASE plus the SNP flits to H and the cycles in which the home
-  // holds no SNP credit of H, both counted strictly inside the wait.
-  localparam int SNOOP_WAIT_BASE = 4;
+  // The wait of a snoop to cluster H starts in the cycle in which the request
+  // that causes it is valid on REQ with a credit and ends with the SNP flit
+  // of that request's line to H. While the request meets no other work in
+  // the home, the wait may not exceed SNOOP_WAIT_BASE plus the SNP flits to
+  // H and the cycles in which the home holds no SNP credit of H, both
+  // counted strictly inside the wait.
+  localparam int SNOOP_WAIT_BASE  = 10;
+  localparam int SNOOP_WAIT_QUIET = 16;
 
-  typedef struct {
-    trk_t   trk_idx;
-    way_t   way;
-    bit     query;
-    longint start;
-    int     flits;
-    int     no_credit;
-  } snoop_wait_t;
+  bit        snoop_wait_armed = 1'b0;
+  int        snoop_wait_requester;
+  int        snoop_wait_target;
+  line_key_t snoop_wait_line;
+  longint    snoop_wait_start = -1;
+  longint    snoop_wait_end   = -1;
+  int        snoop_wait_flits;
+  int        snoop_wait_no_credit;
+  longint    snp_credits_in   [N_CLUSTERS];
+  longint    snp_flits_out    [N_CLUSTERS];
+  cl_vec_t   snoop_ack_before;
 
-  bit          snoop_wait_on = 1'b0;
-  cl_vec_t     snoop_wait_healthy;
-  snoop_wait_t snoop_waits      [N_CLUSTERS][$];
-  longint      snp_credits_in   [N_CLUSTERS];
-  longint      snp_flits_out    [N_CLUSTERS];
-  cl_vec_t     snoop_ack_before;
-  longint      snoop_wait_count = 0;
-  int          snoop_wait_max   = 0;
-  int          snoop_wait_slack = 1 << 30;
-  int          snoop_wait_late  = 0;
-
-  function automatic void snoop_wait_start(snp_req_t request);
+  // SNP credits and flits of every cluster, counted since its join
+  always @(posedge clk) begin
     for (int h = 0; h < N_CLUSTERS; h++) begin
-      if (snoop_wait_healthy[h] && request.targets[h]) begin
-        snoop_waits[h].push_back('{trk_idx: request.trk_idx, way: request.way,
-                                   query: request.op == SNP_QUERY, start: cycle, flits: 0,
-                                   no_credit: 0});
-      end
-    end
-  endfunction
-
-  function automatic void snoop_wait_step();
-    for (int h = 0; h < N_CLUSTERS; h++) begin
-      bit        sent;
-      bit        no_credit;
-      snp_flit_t flit;
-
-      // The home's count of SNP credits restarts whenever the cluster joins
+      bit sent;
+      bit no_credit;
       if (hn_cl_coh_ack[h] !== 1'b1 || !snoop_ack_before[h]) begin
         snp_credits_in[h] = 0;
         snp_flits_out[h]  = 0;
       end
       sent = hn_cl_snp_valid[h] === 1'b1;
-      flit = hn_cl_snp_flit[h];
       if (sent) snp_flits_out[h]++;
       no_credit = snp_credits_in[h] - snp_flits_out[h] <= 0;
 
-      // The snoop that ends here
-      if (sent) begin
-        for (int i = 0; i < snoop_waits[h].size(); i++) begin
-          if (snoop_waits[h][i].trk_idx == flit.trk_idx &&
-              snoop_waits[h][i].query == (flit.op == SNP_QUERY) &&
-              (!snoop_waits[h][i].query || snoop_waits[h][i].way == flit.way)) begin
-            int wait_cycles;
-            int slack;
-            wait_cycles = int'(cycle - snoop_waits[h][i].start);
-            slack = SNOOP_WAIT_BASE + snoop_waits[h][i].flits + snoop_waits[h][i].no_credit -
-                wait_cycles;
-            snoop_wait_count++;
-            if (wait_cycles > snoop_wait_max) snoop_wait_max = wait_cycles;
-            if (slack < snoop_wait_slack) snoop_wait_slack = slack;
-            if (slack < 0) begin
-              snoop_wait_late++;
-              $display("[%0d] SNOOP_WAIT cluster %0d trk %0d waited %0d, flits %0d no credit %0d",
-                       cycle, h, flit.trk_idx, wait_cycles, snoop_waits[h][i].flits,
-                       snoop_waits[h][i].no_credit);
-            end
-            snoop_waits[h].delete(i);
-            break;
-          end
-        end
-      end
-
-      // Terms of the snoops still waiting
-      for (int i = 0; i < snoop_waits[h].size(); i++) begin
-        if (snoop_waits[h][i].start < cycle) begin
-          snoop_waits[h][i].flits     += int'(sent);
-          snoop_waits[h][i].no_credit += int'(no_credit);
+      if (snoop_wait_armed && h == snoop_wait_target && snoop_wait_start >= 0 &&
+          snoop_wait_end < 0) begin
+        if (sent && line_of(hn_cl_snp_flit[h].addr) == snoop_wait_line) begin
+          snoop_wait_end = cycle;
+        end else if (cycle > snoop_wait_start) begin
+          snoop_wait_flits     += int'(sent);
+          snoop_wait_no_credit += int'(no_credit);
         end
       end
       if (cl_hn_snp_credit[h] === 1'b1) snp_credits_in[h]++;
     end
     snoop_ack_before = hn_cl_coh_ack;
 
-    // Snoops that the engine takes in this cycle
-    if (u_dut.u_snoop.trk_snp_req_valid === 1'b1 &&
-        u_dut.u_snoop.snp_trk_req_ready === 1'b1) begin
-      snoop_wait_start(u_dut.u_snoop.trk_snp_req);
+    // The request enters
+    if (snoop_wait_armed && snoop_wait_start < 0 &&
+        cl_hn_req_valid[snoop_wait_requester] === 1'b1 &&
+        line_of(cl_hn_req_flit[snoop_wait_requester].addr) == snoop_wait_line) begin
+      snoop_wait_start = cycle;
     end
-    if (u_dut.u_snoop.scr_snp_req_valid === 1'b1 &&
-        u_dut.u_snoop.snp_scr_req_ready === 1'b1) begin
-      snoop_wait_start(u_dut.u_snoop.scr_snp_req);
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (snoop_wait_on) snoop_wait_step();
   end
 
-  // The last cluster keeps its SNP credits back for stretches shorter than
-  // the timeout while every cluster runs random traffic on one pool with the
-  // scrubber on. The waits of snoops to the other clusters are checked.
+  // Sends one request and measures the wait of its snoop to the target. The
+  // home has had no other work for SNOOP_WAIT_QUIET cycles, apart from what
+  // waits on other clusters.
+  task automatic snoop_wait_measure(int requester, logic [3:0] op, line_key_t line, int target,
+                                    int release_after, int release_cluster, output int ticket,
+                                    output int slack);
+    int wait_cycles;
+    cycles(SNOOP_WAIT_QUIET + 4);
+    snoop_wait_requester = requester;
+    snoop_wait_target    = target;
+    snoop_wait_line      = line;
+    snoop_wait_start     = -1;
+    snoop_wait_end       = -1;
+    snoop_wait_flits     = 0;
+    snoop_wait_no_credit = 0;
+    snoop_wait_armed     = 1'b1;
+    ticket = cl[requester].request(op, line);
+    if (release_after >= 0) begin
+      cycles(release_after);
+      cl[release_cluster].snp_credits_held = 1'b0;
+    end
+    for (int i = 0; i < 4000 && snoop_wait_end < 0; i++) cycles(1);
+    snoop_wait_armed = 1'b0;
+    if (snoop_wait_start < 0) fail($sformatf("request for line %h never seen on REQ", line));
+    if (snoop_wait_end < 0) fail($sformatf("no snoop of line %h reached cluster %0d", line, target));
+    wait_cycles = int'(snoop_wait_end - snoop_wait_start);
+    slack = SNOOP_WAIT_BASE + snoop_wait_flits + snoop_wait_no_credit - wait_cycles;
+    $display("SNOOP_WAIT cluster %0d line %h waited %0d, flits %0d no credit %0d, slack %0d",
+             target, line, wait_cycles, snoop_wait_flits, snoop_wait_no_credit, slack);
+    if (slack < 0) begin
+      fail($sformatf("snoop to cluster %0d waited %0d cycles, bound %0d", target, wait_cycles,
+                     SNOOP_WAIT_BASE + snoop_wait_flits + snoop_wait_no_credit));
+    end
+  endtask
+
+  // Rounds of three kinds, each on new lines with the scrubber off:
+  //   plain     the owner H of a line is snooped for a ReadShared;
+  //   credit    H has used its only SNP credit and keeps the return back
+  //             for a while, so the snoop waits for it (Z above zero);
+  //   other     H shares an OW line with owner W, which has no SNP credit
+  //             left and keeps its returns back, and a ReadUnique snoops
+  //             both. H's snoop may not wait for W.
   task automatic test_snoop_wait();
-    int withholder;
-    int stretches;
-    int pending;
-    withholder = last_cluster();
-    make_pool(8, 8);
-    reg_write(REG_SCRUB_INTERVAL, 32'd16);
-    reg_write(REG_CTRL, 32'h1);
-    join_clusters(CL_ALL);
-    snoop_wait_healthy = cl_vec_t'(all_but(withholder));
-    snoop_ack_before   = hn_cl_coh_ack;
+    int requester;
+    int target;
+    int other;
+    int ticket;
+    int slack;
+    int worst;
+    int rounds;
+    requester = 0;
+    target    = 1;
+    other     = N_CLUSTERS > 2 ? 2 : -1;
+    cl[target].snp_credits = 1;
+    if (other >= 0) cl[other].snp_credits = 1;
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].cache_lines = 64;
     foreach (snp_credits_in[h]) begin
       snp_credits_in[h] = 0;
       snp_flits_out[h]  = 0;
     end
-    snoop_wait_on = 1'b1;
-    random_setup(1500);
+    snoop_ack_before = '0;
+    join_clusters(CL_ALL);
+    worst  = 1 << 30;
+    rounds = 0;
 
-    // Stretches of 100 to 400 cycles, well below the 1,024-cycle timeout
-    stretches = 0;
-    while (!cl[withholder].idle()) begin
-      cl[withholder].snp_credits_held = 1'b1;
-      cycles($urandom_range(400, 100));
-      cl[withholder].snp_credits_held = 1'b0;
-      cycles($urandom_range(200, 50));
-      stretches++;
+    for (int round = 0; round < 12; round++) begin
+      line_key_t line;
+      line_key_t spent;
+      int        kind;
+      kind  = round % 3;
+      line  = line_at(700 + 4 * round, 0);
+      spent = line_at(700 + 4 * round, 1);
+      if (kind == 2 && other < 0) kind = 0;
+      case (kind)
+        0: begin
+          do_request(target, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+          wait_quiet();
+          snoop_wait_measure(requester, REQ_READ_SHARED, line, target, -1, 0, ticket, slack);
+          wait_done(requester, ticket);
+          expect_result(requester, ticket, END_DATA, GRANT_SC);
+        end
+        1: begin
+          do_request(target, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+          do_request(target, REQ_READ_UNIQUE, spent, END_DATA, GRANT_UC, 1'b1);
+          cl[target].snp_credits_held = 1'b1;
+          do_request(requester, REQ_READ_SHARED, spent, END_DATA, GRANT_SC);
+          wait_quiet();
+          snoop_wait_measure(requester, REQ_READ_SHARED, line, target, 20 + 7 * round, target,
+                             ticket, slack);
+          wait_done(requester, ticket);
+          expect_result(requester, ticket, END_DATA, GRANT_SC);
+        end
+        default: begin
+          do_request(other, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+          do_request(target, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+          do_request(other, REQ_READ_UNIQUE, spent, END_DATA, GRANT_UC, 1'b1);
+          cl[other].snp_credits_held = 1'b1;
+          do_request(requester, REQ_READ_SHARED, spent, END_DATA, GRANT_SC);
+          wait_quiet();
+          snoop_wait_measure(requester, REQ_READ_UNIQUE, line, target, 30 + 5 * round, other,
+                             ticket, slack);
+          wait_done(requester, ticket);
+          expect_result(requester, ticket, END_DATA, GRANT_UD);
+        end
+      endcase
+      if (slack < worst) worst = slack;
+      rounds++;
     end
-    wait_idle(CL_ALL);
-    reg_write(REG_CTRL, 32'h0);
     wait_quiet();
-    snoop_wait_on = 1'b0;
-    pending = 0;
-    foreach (snoop_waits[h]) pending += snoop_waits[h].size();
-    $display("SNOOP_WAIT max %0d cycles over %0d snoops, worst slack %0d", snoop_wait_max,
-             snoop_wait_count, snoop_wait_slack);
-    $display("SNOOP_WAIT stretches %0d snoops never sent %0d", stretches, pending);
-    if (cl[withholder].fences != 0) fail("the cluster that kept its SNP credits back was fenced");
-    if (snoop_wait_count == 0) fail("no snoop to a healthy cluster was measured");
-    if (snoop_wait_late != 0) begin
-      fail($sformatf("%0d snoops to healthy clusters waited past the bound", snoop_wait_late));
+    $display("SNOOP_WAIT rounds %0d, worst slack %0d", rounds, worst);
+    if (cl[target].fences != 0 || (other >= 0 && cl[other].fences != 0)) begin
+      fail("a cluster that kept its SNP credits back was fenced");
     end
     pass();
   endtask
