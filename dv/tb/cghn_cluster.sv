@@ -146,6 +146,9 @@ package cghn_cluster_pkg;
     // Write-back data marked invalid while the line is still held dirty
     bit          wb_data_invalid;
 
+    // Write-back data marked clean while the line is still held dirty
+    bit          wb_data_clean;
+
     // SNP credits kept back while set, the other channels unaffected
     bit          snp_credits_held;
 
@@ -874,6 +877,8 @@ package cghn_cluster_pkg;
       end else if (wb_data_invalid) begin
         data_state = WDAT_INVALID;
         if (wbb_state[line] inside {CL_M, CL_O}) rm.mark_lost(line);
+      end else if (wb_data_clean && wbb_state[line] inside {CL_M, CL_O}) begin
+        data_state = WDAT_CLEAN;
       end else begin
         case (wbb_state[line])
           CL_M, CL_O: data_state = WDAT_DIRTY;

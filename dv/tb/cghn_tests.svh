@@ -1625,6 +1625,8 @@
       "lost_table_full":               test_lost_table_full();
       "lost_readout":                  test_lost_readout();
       "case_sfpipe_move_claim":        test_case_sfpipe_move_claim();
+      "rule_owner_clean_data":         test_rule_owner_clean_data();
+      "rule_memory_error_cluster":     test_rule_memory_error_cluster();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

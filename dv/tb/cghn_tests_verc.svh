@@ -71,3 +71,151 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Clean write-back data from the owner of an OW line
+  // ==========================================================================
+
+  // The owner of an OW line still holds it dirty but marks its write-back
+  // data clean. The data is written to memory as if dirty and nothing is
+  // logged, so a later read gets the owner's value with a clean status.
+  task automatic test_rule_owner_clean_data();
+    line_key_t   line;
+    logic [31:0] words[$];
+    int          owner;
+    int          sharer;
+    int          reader;
+    int          ticket;
+    int          writes;
+    owner  = role(0);
+    sharer = role(1);
+    reader = role(2);
+    line   = line_at(230, 0);
+    make_pool(1, 4);
+    join_clusters(CL_ALL);
+    do_request(owner, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    do_request(sharer, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+    expect_state(owner, line, CL_O);
+    drain_syndromes(words);
+
+    writes = u_mem.write_count;
+    cl[owner].wb_data_clean = 1'b1;
+    ticket = cl[owner].write_back(line);
+    wait_done(owner, ticket);
+    expect_result(owner, ticket, END_GRANT);
+    wait_quiet();
+    cl[owner].wb_data_clean = 1'b0;
+    if (u_mem.write_count != writes + 1) begin
+      fail($sformatf("%0d memory writes for clean data of the OW owner, expected 1",
+                     u_mem.write_count - writes));
+    end
+    rm.check_mem_current(owner, line, 0, "write-back marked clean from the OW owner");
+    drain_syndromes(words);
+    if (words.size() != 0) fail("clean write-back data of the OW owner was logged");
+
+    // The sharer keeps its copy, and a new reader gets the owner's value
+    expect_state(sharer, line, CL_S);
+    ticket = cl[reader].read_shared(line);
+    wait_done(reader, ticket);
+    expect_result(reader, ticket, END_DATA, GRANT_SC);
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Memory error entries name the cluster
+  // ==========================================================================
+
+  function automatic int memory_entry_cluster(logic [31:0] words[$], synd_src_e source,
+                                              line_key_t line);
+    for (int i = 0; i + 1 < words.size(); i += 2) begin
+      if (words[i][31:28] == source && words[i][27:24] == ERR_MEMORY &&
+          words[i+1] == 32'(line)) begin
+        return int'(words[i][23:20]);
+      end
+    end
+    return -1;
+  endfunction
+
+  // A read error names the requester. A write error names the cluster that
+  // sent the data: the writer of a write-back, and the snooped owner when a
+  // CleanShared or CleanInvalid of another cluster flushes the line.
+  task automatic test_rule_memory_error_cluster();
+    line_key_t   read_line;
+    line_key_t   wb_line;
+    line_key_t   clean_line;
+    line_key_t   inval_line;
+    logic [31:0] words[$];
+    int          requester;
+    int          owner;
+    int          ticket;
+    int          named;
+    requester  = role(0);
+    owner      = role(1);
+    read_line  = line_at(240, 0);
+    wb_line    = line_at(241, 0);
+    clean_line = line_at(242, 0);
+    inval_line = line_at(243, 0);
+    make_pool(1, 4);
+    join_clusters(CL_ALL);
+    drain_syndromes(words);
+
+    // Read error of the requester
+    u_mem.rresp_error_pct = 100;
+    ticket = cl[requester].read_shared(read_line);
+    wait_done(requester, ticket);
+    u_mem.rresp_error_pct = 0;
+    expect_result(requester, ticket, END_ERROR, GRANT_I, ERR_MEMORY);
+    wait_quiet();
+    drain_syndromes(words);
+    named = memory_entry_cluster(words, SYN_MEM_READ, read_line);
+    if (named != requester) begin
+      fail($sformatf("memory read error entry names cluster %0d, expected %0d", named, requester));
+    end
+
+    // Write error of a write-back
+    do_request(owner, REQ_READ_UNIQUE, wb_line, END_DATA, GRANT_UC, 1'b1);
+    u_mem.bresp_error_pct = 100;
+    do_request(owner, REQ_WRITE_BACK, wb_line, END_GRANT);
+    wait_quiet();
+    u_mem.bresp_error_pct = 0;
+    drain_syndromes(words);
+    named = memory_entry_cluster(words, SYN_MEM_WRITE, wb_line);
+    if (named != owner) begin
+      fail($sformatf("write-back error entry names cluster %0d, expected the writer %0d", named,
+                     owner));
+    end
+
+    // Write errors of flushes from the snooped owner
+    if (requester != owner) begin
+      do_request(owner, REQ_READ_UNIQUE, clean_line, END_DATA, GRANT_UC, 1'b1);
+      u_mem.bresp_error_pct = 100;
+      ticket = cl[requester].request(REQ_CLEAN_SHARED, clean_line);
+      wait_done(requester, ticket);
+      wait_quiet();
+      u_mem.bresp_error_pct = 0;
+      expect_result(requester, ticket, END_ERROR, GRANT_I, ERR_MEMORY);
+      drain_syndromes(words);
+      named = memory_entry_cluster(words, SYN_MEM_WRITE, clean_line);
+      if (named != owner) begin
+        fail($sformatf("CleanShared flush error entry names cluster %0d, expected the owner %0d",
+                       named, owner));
+      end
+
+      do_request(owner, REQ_READ_UNIQUE, inval_line, END_DATA, GRANT_UC, 1'b1);
+      u_mem.bresp_error_pct = 100;
+      ticket = cl[requester].request(REQ_CLEAN_INVALID, inval_line);
+      wait_done(requester, ticket);
+      wait_quiet();
+      u_mem.bresp_error_pct = 0;
+      expect_result(requester, ticket, END_ERROR, GRANT_I, ERR_MEMORY);
+      drain_syndromes(words);
+      named = memory_entry_cluster(words, SYN_MEM_WRITE, inval_line);
+      if (named != owner) begin
+        fail($sformatf("CleanInvalid flush error entry names cluster %0d, expected the owner %0d",
+                       named, owner));
+      end
+    end
+    wait_quiet();
+    pass();
+  endtask
