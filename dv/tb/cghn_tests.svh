@@ -1627,6 +1627,8 @@
       "case_sfpipe_move_claim":        test_case_sfpipe_move_claim();
       "rule_owner_clean_data":         test_rule_owner_clean_data();
       "rule_memory_error_cluster":     test_rule_memory_error_cluster();
+      "rule_fenced_unique_grant":      test_rule_fenced_unique_grant();
+      "rule_fence_stops_flits":        test_rule_fence_stops_flits();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -219,3 +219,217 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Fenced requester with a unique grant
+  // ==========================================================================
+
+  // Unfences a fenced cluster once the home accepts it and joins it again
+  task automatic rejoin_fenced(int cluster);
+    int     state;
+    longint start;
+    cl[cluster].silent            = 1'b0;
+    cl[cluster].silent_after_read = 1'b0;
+    cl[cluster].missing_snoop_pct = 0;
+    wait_walk_done();
+    start = cycle;
+    while (cl[cluster].late_q.size() != 0) cycles(16);
+    do begin
+      cycles(64);
+      reg_write(REG_UNFENCE, 32'(cluster));
+      read_coh_state(cluster, state);
+      if (cycle - start > 20000) fail($sformatf("cluster %0d not unfenced", cluster));
+    end while (state != COH_FIELD_IDLE);
+    cl[cluster].coh_join();
+    wait_until_joined(1 << cluster);
+  endtask
+
+  // A read of the line by a healthy cluster after the fence
+  task automatic expect_poisoned(int reader, line_key_t line, string what);
+    int ticket;
+    ticket = cl[reader].read_shared(line);
+    wait_done(reader, ticket);
+    if (cl[reader].results[ticket].kind != END_ERROR ||
+        cl[reader].results[ticket].err != ERR_POISON) begin
+      fail($sformatf("line %h %s: read ended %s err %0d, expected error 8", line, what,
+                     cl[reader].results[ticket].kind.name(), cl[reader].results[ticket].err));
+    end
+    do_request(reader, REQ_MAKE_INVALID, line, END_COMP);
+  endtask
+
+  // A requester that had a unique grant (UC or UD) may have written the
+  // line, so a fence poisons it whether or not its CompAck had arrived:
+  //   1. it goes silent on the data, so no CompAck is sent;
+  //   2. it sends CompAck and later leaves a snoop of the line unanswered;
+  //   3. it sends CompAck near the fence caused by a snoop of another line
+  //      that it leaves unanswered, at offsets that sweep the fence across
+  //      the CompAck and the transaction's end.
+  task automatic test_rule_fenced_unique_grant();
+    line_key_t line;
+    line_key_t bait;
+    int        fenced;
+    int        reader;
+    int        ticket;
+    int        bait_ticket;
+    int        granted;
+    int        refused;
+    fenced = last_cluster();
+    reader = survivor(0);
+    reg_write(REG_TIMEOUT, 32'd256);
+    make_pool(1, 4);
+    join_clusters(CL_ALL);
+
+    // 1. No CompAck, with and without a store
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      line = line_at(250 + dirty, 0);
+      cl[fenced].silent_after_read = 1'b1;
+      do_request(fenced, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, dirty[0]);
+      wait_fenced(fenced);
+      expect_poisoned(reader, line, "granted unique before the CompAck");
+      rejoin_fenced(fenced);
+    end
+
+    // 2. CompAck sent, the line held clean, then a snoop of it unanswered
+    line = line_at(252, 0);
+    do_request(fenced, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC);
+    cycles(40);
+    cl[fenced].missing_snoop_pct = 100;
+    ticket = cl[reader].read_shared(line);
+    wait_done(reader, ticket);
+    expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_POISON);
+    wait_fenced(fenced);
+    expect_poisoned(reader, line, "owned after the CompAck");
+    rejoin_fenced(fenced);
+
+    // 3. The fence sweeps across the CompAck
+    granted = 0;
+    refused = 0;
+    for (int round = 0; round < 12; round++) begin
+      int fences_before;
+      line = line_at(260 + 2 * round, 0);
+      bait = line_at(261 + 2 * round, 0);
+      do_request(fenced, REQ_READ_UNIQUE, bait, END_DATA, GRANT_UC);
+      cycles(40);
+      fences_before = cl[fenced].fences;
+      cl[fenced].missing_snoop_pct = 100;
+      bait_ticket = cl[reader].read_shared(bait);
+      cycles(190 + 6 * round);
+      ticket = cl[fenced].read_unique(line);
+      for (int i = 0; i < 5000 && cl[fenced].fences == fences_before; i++) cycles(1);
+      if (cl[fenced].fences == fences_before) fail("the unanswered snoop did not fence");
+      wait_done(reader, bait_ticket);
+      expect_result(reader, bait_ticket, END_ERROR, GRANT_I, ERR_POISON);
+      wait_walk_done();
+      cycles(64);
+      if (cl[fenced].done(ticket) && cl[fenced].results[ticket].kind == END_DATA) begin
+        granted++;
+        expect_poisoned(reader, line, $sformatf("granted unique in round %0d", round));
+      end else begin
+        refused++;
+        ticket = cl[reader].read_shared(line);
+        wait_done(reader, ticket);
+        if (!(cl[reader].results[ticket].kind == END_DATA ||
+              (cl[reader].results[ticket].kind == END_ERROR &&
+               cl[reader].results[ticket].err == ERR_POISON))) begin
+          fail($sformatf("line %h not granted before the fence: read ended %s err %0d", line,
+                         cl[reader].results[ticket].kind.name(), cl[reader].results[ticket].err));
+        end
+        do_request(reader, REQ_MAKE_INVALID, line, END_COMP);
+      end
+      rejoin_fenced(fenced);
+    end
+    $display("FENCED_GRANT rounds with the grant delivered %0d, without %0d", granted, refused);
+    if (granted == 0) fail("no round delivered the unique grant before the fence");
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Nothing reaches a cluster without coh_ack
+  // ==========================================================================
+
+  bit     ack_low_check_on = 1'b0;
+  longint ack_low_flits    = 0;
+  longint ack_fall_count   = 0;
+  longint ack_fall_waiting = 0;
+  bit     ack_seen_high    [N_CLUSTERS];
+
+  // A flit or credit to a cluster in a cycle in which its coh_ack is low
+  always @(posedge clk) begin
+    if (ack_low_check_on) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        bit out_any;
+        out_any = hn_cl_snp_valid[c] === 1'b1 || hn_cl_rsp_valid[c] === 1'b1 ||
+            hn_cl_dat_valid[c] === 1'b1 || hn_cl_req_credit[c] === 1'b1 ||
+            hn_cl_srsp_credit[c] === 1'b1 || hn_cl_wdat_credit[c] === 1'b1;
+        if (hn_cl_coh_ack[c] !== 1'b1 && out_any) begin
+          ack_low_flits++;
+          $display("[%0d] ERROR cluster %0d gets snp %b rsp %b dat %b credits %b%b%b with coh_ack low",
+                   cycle, c, hn_cl_snp_valid[c], hn_cl_rsp_valid[c], hn_cl_dat_valid[c],
+                   hn_cl_req_credit[c], hn_cl_srsp_credit[c], hn_cl_wdat_credit[c]);
+        end
+        if (hn_cl_coh_ack[c] !== 1'b1 && ack_seen_high[c]) begin
+          ack_fall_count++;
+          if (cl[c].snoops.size() != 0 || cl[c].txns.size() != 0) ack_fall_waiting++;
+        end
+        ack_seen_high[c] = hn_cl_coh_ack[c] === 1'b1;
+      end
+    end
+  end
+
+  // The last cluster gives few downstream credits and returns them slowly,
+  // so snoops, responses and data wait for it in the home, and it is fenced
+  // again and again for snoops that it leaves unanswered. After each fence
+  // it joins again. Nothing may reach it while its coh_ack is low, and the
+  // traffic of every cluster, its own after the last join included, must
+  // complete without another fence: a credit counted across the fence would
+  // leave one side short.
+  task automatic test_rule_fence_stops_flits();
+    line_key_t bait;
+    int        fenced;
+    int        reader;
+    int        fences;
+    int        ticket;
+    fenced = last_cluster();
+    reader = survivor(0);
+    reg_write(REG_TIMEOUT, 32'd256);
+    make_pool(2, 6);
+    cl[fenced].snp_credits = 1;
+    cl[fenced].rsp_credits = 1;
+    cl[fenced].dat_credits = 1;
+    cl[fenced].credit_pct  = 25;
+    foreach (ack_seen_high[c]) ack_seen_high[c] = 1'b0;
+    ack_low_check_on = 1'b1;
+    join_clusters(CL_ALL);
+    for (int round = 0; round < 6; round++) begin
+      random_setup(150);
+      cycles(200 + 50 * round);
+
+      // The fenced cluster owns a line outside the pool and leaves its
+      // snoop unanswered while its other traffic waits for credits
+      bait = line_at(600 + round, 0);
+      ticket = cl[fenced].read_unique(bait);
+      wait_done(fenced, ticket);
+      fences = cl[fenced].fences;
+      cl[fenced].missing_snoop_pct = 100;
+      ticket = cl[reader].read_shared(bait);
+      for (int i = 0; i < 20000 && cl[fenced].fences == fences; i++) cycles(1);
+      if (cl[fenced].fences == fences) fail($sformatf("round %0d: no fence", round));
+      wait_done(reader, ticket);
+      rejoin_fenced(fenced);
+      do_request(reader, REQ_MAKE_INVALID, bait, END_COMP);
+    end
+    random_setup(150);
+    fences = cl[fenced].fences;
+    wait_idle(CL_ALL);
+    wait_quiet();
+    ack_low_check_on = 1'b0;
+    $display("ACK_LOW flits %0d, falls %0d, falls with work waiting %0d", ack_low_flits,
+             ack_fall_count, ack_fall_waiting);
+    if (ack_low_flits != 0) fail($sformatf("%0d flits or credits with coh_ack low", ack_low_flits));
+    if (cl[fenced].fences != fences) fail("the cluster was fenced again after its last join");
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (c != fenced && cl[c].fences != 0) fail($sformatf("healthy cluster %0d fenced", c));
+    end
+    pass();
+  endtask
