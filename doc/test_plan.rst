@@ -445,45 +445,65 @@ Plusarg                  Effect
 
 The tests below check that a faulty cluster or memory stays contained, that
 the interrupt follows its causes, and that read data can leave for several
-clusters in one cycle. The snoop wait test reads the request handshakes of
-the snoop engine by hierarchical reference, because a snoop starts inside the
-block and its bound is counted from there.
+clusters in one cycle. They use the ports and registers only.
 
-==========================  ===========================================================  ==============
-Test                        Stimulus and check                                           Section
-==========================  ===========================================================  ==============
-``memory_errors``           RRESP SLVERR on a read gives error 9 and removes the         8.3, 9.2, 13
-                            reader's bit. A CleanShared behind a write-back whose
-                            BRESP is SLVERR gets error 9. Both are logged, and
-                            ``hn_soc_irq`` follows ``IRQ_STATUS`` and its enables.
-``memory_error_line``       word 1 of the memory read error entry holds the line         13.1
-``dat_all_clusters``        every cluster reads a neighbour's dirty line, or a line      6.3
-                            from memory, in the same cycle
-``owner_invalid_wb``        the owner of an OW line sends write-back data marked         6.4, 8.3
-                            invalid: no memory write, a bad write data entry with
-                            error 8, no fence, error 8 for later reads until
-                            MakeInvalid. From the owner of a UQ line the data is only
-                            dropped.
-``snoop_wait``              the last cluster keeps its SNP credits back for 100 to 400   7.4
-                            cycles at a time while every cluster runs random traffic
-                            with the scrubber on. Every snoop to another cluster must
-                            leave within 4 cycles plus the SNP flits to that cluster
-                            and the cycles without its SNP credit in between, and the
-                            last cluster is never fenced.
-``case_poison_full_set``    a miss in a set whose ways are all poisoned moves the        8.3, 9.4, 13
-                            lowest poisoned way into the lost-line table and is
-                            served. The moved line answers error 8 until MakeInvalid.
-``lost_table_full``         sixteen moves fill the table, the next miss gets error 10    8.3, 9.2, 13
-                            with a set-full entry naming the set, and a register
-                            clear makes room for one more move
-``lost_readout``            software reads out and clears the table with the scrubber    9.4, 13
-                            on until it is empty and the filter holds no poison. Every
-                            line that the fenced cluster owned is seen once.
-==========================  ===========================================================  ==============
+===============================  ===========================================================  ==============
+Test                             Stimulus and check                                           Section
+===============================  ===========================================================  ==============
+``memory_errors``                RRESP SLVERR on a read gives error 9 and removes the         8.3, 9.2, 13
+                                 reader's bit. A CleanShared behind a write-back whose
+                                 BRESP is SLVERR gets error 9. Both are logged, and
+                                 ``hn_soc_irq`` follows ``IRQ_STATUS`` and its enables.
+``memory_error_line``            word 1 of the memory read error entry holds the line         13.1
+``dat_all_clusters``             every cluster reads a neighbour's dirty line, or a line      6.3
+                                 from memory, in the same cycle
+``owner_invalid_wb``             the owner of an OW line sends write-back data marked         6.4, 8.3
+                                 invalid: no memory write, a bad write data entry with
+                                 error 8, no fence, error 8 for later reads until
+                                 MakeInvalid. From the owner of a UQ line the data is only
+                                 dropped.
+``snoop_wait``                   twelve directed rounds with no other work in the home:       7.4
+                                 the owner of a line is snooped for a ReadShared, the owner
+                                 has spent its only SNP credit and keeps the return back
+                                 for 20 to 97 cycles, or a sharer is snooped beside an owner
+                                 with no SNP credit left. Each snoop must reach its cluster
+                                 within 10 cycles of the request on REQ plus the SNP flits
+                                 to that cluster and the cycles without its SNP credit in
+                                 between, and no cluster is fenced.
+``case_poison_full_set``         a miss in a set whose ways are all poisoned moves the        8.3, 9.4, 13
+                                 lowest poisoned way into the lost-line table and is
+                                 served. The moved line answers error 8 until MakeInvalid.
+``lost_table_full``              sixteen moves fill the table, the next miss gets error 10    8.3, 9.2, 13
+                                 with a set-full entry naming the set, and a register
+                                 clear makes room for one more move
+``lost_readout``                 software reads out and clears the table with the scrubber    9.4, 13
+                                 on until it is empty and the filter holds no poison. Every
+                                 line that the fenced cluster owned is seen once.
+``rule_owner_clean_data``        the owner of an OW line sends its write-back data marked     8.3
+                                 clean while it holds the line O: one memory write of the
+                                 owner's value, nothing logged, and a later reader gets
+                                 that value with SC
+``rule_memory_error_cluster``    a read error names the requester, and write errors name      13.1
+                                 the writer of a write-back and the snooped owner whose
+                                 data a CleanShared or CleanInvalid flushed
+``rule_fenced_unique_grant``     a requester with a unique grant is fenced without sending    9.4
+                                 CompAck, after its CompAck, and in twelve rounds whose
+                                 fence sweeps across the CompAck. A line granted unique is
+                                 poisoned every time, and one not granted is not.
+``rule_fence_stops_flits``       the last cluster gives one credit a channel and returns      5.3, 9.4, 10
+                                 them slowly, and is fenced six times with flits waiting.
+                                 No flit or credit reaches a cluster in a cycle in which its
+                                 ``coh_ack`` is low, and all traffic completes after the
+                                 last join without another fence.
+``case_sfpipe_move_claim``       a read of a poisoned line of a set sent with a miss that     8.3, 11
+                                 moves a way of the set into the lost-line table, one
+                                 round per set. The read gets error 8 every time.
+===============================  ===========================================================  ==============
 
-The cluster model has two knobs for these tests: ``wb_data_invalid`` marks
-write-back data invalid while the line is still held dirty, and
-``snp_credits_held`` keeps SNP credits back without touching RSP and DAT.
+The cluster model has three knobs for these tests: ``wb_data_invalid`` and
+``wb_data_clean`` mark write-back data invalid or clean while the line is
+still held dirty, and ``snp_credits_held`` keeps SNP credits back without
+touching RSP and DAT.
 
 4 Cover points
 ==============
