@@ -894,14 +894,14 @@ module tb_cghn_sf;
   // Checks
   // ==========================================================================
 
-  task automatic fail(input string what);
+  function automatic void fail(input string what);
     errors++;
     if (errors <= 20) begin
       $error("tb_cghn_sf: cycle %0d: %s", cycle, what);
     end
-  endtask
+  endfunction
 
-  task automatic compare_decision(input expect_t want, input sf_op_t op);
+  function automatic void compare_decision(input expect_t want, input sf_op_t op);
     sf_decision_t got;
     sf_decision_t exp;
     got = sf_trk_dec;
@@ -968,19 +968,19 @@ module tb_cghn_sf;
            exp.wb_write
            ));
     if (exp.data_expected && got.data_source !== exp.data_source) fail("data source");
-  endtask
+  endfunction
 
-  task automatic compare_memory_read(input expect_t want, input sf_op_t op);
+  function automatic void compare_memory_read(input expect_t want, input sf_op_t op);
     if (sf_mem_rd_valid !== want.mem_rd_valid) begin
       fail($sformatf("memory read valid %0b, expected %0b", sf_mem_rd_valid, want.mem_rd_valid));
     end else if (want.mem_rd_valid &&
                  (sf_mem_rd.trk_idx !== op.trk_idx || sf_mem_rd.line !== op.line)) begin
       fail("memory read fields");
     end
-  endtask
+  endfunction
 
   // Everything but the memory read leaves from the decision register.
-  task automatic compare_outputs(input expect_t want, input sf_op_t op);
+  function automatic void compare_outputs(input expect_t want, input sf_op_t op);
     compare_decision(want, op);
     if (sf_trk_backinv_valid !== want.backinv_valid) begin
       fail($sformatf(
@@ -1001,7 +1001,7 @@ module tb_cghn_sf;
       fail("scrub fields");
     end
     if (sf_fen_walk_ack !== want.walk_ack) fail("walk ack");
-  endtask
+  endfunction
 
   // ==========================================================================
   // Decide-stage check of the oldest op in the pipe
@@ -1013,7 +1013,7 @@ module tb_cghn_sf;
 
   // A victim, an installed way or a queried way is never one that a live
   // transaction holds, whether or not the tracker shows it yet.
-  task automatic check_held_ways(input set_t set, input expect_t want);
+  function automatic void check_held_ways(input set_t set, input expect_t want);
     for (int i = 0; i < LIVE_MAX; i++) begin
       if (live[i].valid && live[i].has_way && line_set(live[i].line) == set) begin
         if ((want.installed || want.backinv_valid) && want.dec.way == live[i].way)
@@ -1024,10 +1024,10 @@ module tb_cghn_sf;
                "set %0d way %0d queried while a live transaction holds it", set, live[i].way));
       end
     end
-  endtask
+  endfunction
 
   // Results of the op decided in the previous cycle
-  task automatic registered_step();
+  function automatic void registered_step();
     if (held_valid) begin
       compare_outputs(held_want, held_op);
     end else if (sf_trk_dec_valid || sf_trk_backinv_valid || sf_scr_scrub_valid ||
@@ -1035,9 +1035,9 @@ module tb_cghn_sf;
       fail("registered output without an op decided in the previous cycle");
     end
     held_valid = 1'b0;
-  endtask
+  endfunction
 
-  task automatic decide_step();
+  function automatic void decide_step();
     pipe_t    item;
     set_t     set;
     way_vec_t pinned;
@@ -1143,7 +1143,7 @@ module tb_cghn_sf;
     while (history.size() > 4) void'(history.pop_front());
 
     tracker_after_decide(item, want);
-  endtask
+  endfunction
 
   // ==========================================================================
   // Tracker model: live transactions, pinned ways and line locks
@@ -1156,7 +1156,7 @@ module tb_cghn_sf;
     return -1;
   endfunction
 
-  task automatic tracker_after_decide(input pipe_t item, input expect_t want);
+  function automatic void tracker_after_decide(input pipe_t item, input expect_t want);
     int slot;
     if (!tracking) return;
     if (item.live_index >= 0) begin
@@ -1200,7 +1200,7 @@ module tb_cghn_sf;
       live[slot].line = line_t'(want.scrub.set);
       for (int w = 0; w < SF_WAYS; w++) live[slot].scrub_holders[w] = want.scrub.holders[w];
     end
-  endtask
+  endfunction
 
   // The tracker shows a decision from the second cycle after the decide
   // cycle, because the decision leaves from a register.
@@ -1365,9 +1365,9 @@ module tb_cghn_sf;
   // Cycle
   // ==========================================================================
 
-  task automatic issue(input logic valid, input sf_op_t op, input int live_index,
-                       input logic checked, input dec_result_e wanted_result,
-                       input err_e wanted_err);
+  function automatic void issue(input logic valid, input sf_op_t op, input int live_index,
+                                input logic checked, input dec_result_e wanted_result,
+                                input err_e wanted_err);
     pipe_t item;
     trk_sf_op_valid = valid;
     trk_sf_op       = op;
@@ -1399,7 +1399,7 @@ module tb_cghn_sf;
     bank_at[0]       = set_bank(line_set(op.line));
     bank_valid_at[0] = valid;
     set_at[0]        = line_set(op.line);
-  endtask
+  endfunction
 
   // Inputs change at the falling edge; the decide stage is checked once
   // they settle, before the rising edge.
@@ -1408,34 +1408,9 @@ module tb_cghn_sf;
     cycle++;
   endtask
 
-  task automatic finish_cycle(input logic valid, input sf_op_t op, input int live_index,
-                              input logic checked, input dec_result_e wanted_result,
-                              input err_e wanted_err);
-    fen_all_fenced = fenced_next;
-    issue(valid, op, live_index, checked, wanted_result, wanted_err);
-    trk_sf_int_valid = $urandom_range(0, 9) != 0 && free_live() >= 0;
-    trk_sf_int_idx = trk_t'($urandom());
-    trk_sf_int_quota_ok = ($urandom_range(0, 7) == 0) ?
-        ~bit_of(cl_t'($urandom_range(0, N_CLUSTERS - 1))) : '1;
-    lost_clear_pick();
-    if (offer_forced >= 0) begin
-      trk_sf_int_valid    = offer_forced != 0;
-      trk_sf_int_quota_ok = '1;
-    end
-    #1;
-    decide_step();
-    for (int i = 0; i < LOST_ENTRIES; i++) begin
-      if (lost_copied[i]) lost_seen[i] = 1'b1;
-      if (lost_cleared[i]) begin
-        lost_valid[i] = 1'b0;
-        lost_seen[i]  = 1'b0;
-      end
-    end
-  endtask
-
   // A register clear of the cycle acts on the table as it was before the
   // cycle's own move.
-  task automatic lost_clear_pick();
+  function automatic void lost_clear_pick();
     int index;
     reg_sf_lost_clear_valid = tracking && $urandom_range(0, 15) == 0;
     index = $urandom_range(0, LOST_ENTRIES - 1);
@@ -1448,6 +1423,48 @@ module tb_cghn_sf;
           lost_entry[i].line == reg_sf_lost_clear_line;
       lost_copied[i] = reg_sf_lost_copy && lost_valid[i] && int'(reg_sf_lost_select) == i;
     end
+  endfunction
+
+  // Every directed step calls finish_cycle, and Verilator copies a task's
+  // body into each call, so the model runs from class functions, which it
+  // compiles once.
+  class cycle_steps;
+
+    static function void drive(input logic valid, input sf_op_t op, input int live_index,
+                               input logic checked, input dec_result_e wanted_result,
+                               input err_e wanted_err);
+      fen_all_fenced = fenced_next;
+      issue(valid, op, live_index, checked, wanted_result, wanted_err);
+      trk_sf_int_valid = $urandom_range(0, 9) != 0 && free_live() >= 0;
+      trk_sf_int_idx = trk_t'($urandom());
+      trk_sf_int_quota_ok = ($urandom_range(0, 7) == 0) ?
+          ~bit_of(cl_t'($urandom_range(0, N_CLUSTERS - 1))) : '1;
+      lost_clear_pick();
+      if (offer_forced >= 0) begin
+        trk_sf_int_valid    = offer_forced != 0;
+        trk_sf_int_quota_ok = '1;
+      end
+    endfunction
+
+    static function void settle();
+      decide_step();
+      for (int i = 0; i < LOST_ENTRIES; i++) begin
+        if (lost_copied[i]) lost_seen[i] = 1'b1;
+        if (lost_cleared[i]) begin
+          lost_valid[i] = 1'b0;
+          lost_seen[i]  = 1'b0;
+        end
+      end
+    endfunction
+
+  endclass
+
+  task automatic finish_cycle(input logic valid, input sf_op_t op, input int live_index,
+                              input logic checked, input dec_result_e wanted_result,
+                              input err_e wanted_err);
+    cycle_steps::drive(valid, op, live_index, checked, wanted_result, wanted_err);
+    #1;
+    cycle_steps::settle();
   endtask
 
   task automatic idle(input int unsigned cycles);
