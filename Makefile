@@ -334,15 +334,6 @@ $(VL_DIR)/top/%.model: FORCE
 .SECONDEXPANSION:
 .SECONDARY:
 
-# Unit testbenches whose Verilator build runs past VL_BUILD_TIMEOUT. Each is
-# reported as failed with the reason, and dv/tests/known_fail.list names it.
-VL_UNIT_SKIP := tb_cghn_sf
-
-$(VL_UNIT_SKIP:%=$(VL_DIR)/unit/%.result): FORCE
-	@mkdir -p $(@D)
-	@printf 'FAIL\tverilator\tunit\t%s\t%s\t%s\n' $(basename $(@F)) \
-	  $(basename $(@F)) "not built, the Verilator build runs past the limit" > $@
-
 $(VL_DIR)/unit/%.result: $(VL_DIR)/unit/%.model FORCE
 	@mkdir -p $(VL_DIR)/coverage
 	$(call run_test,$(vl_unit_run),PASS,$*,$*,$<,)
