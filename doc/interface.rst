@@ -811,13 +811,21 @@ backpressure on every channel. An RRESP or BRESP other than OKAY is an error
 The syndrome log is a FIFO of 16 entries. Each entry is two 32-bit words.
 Word 0 holds the source in bits 31:28, the error code in bits 27:24, the
 cluster in bits 23:20 and an identifier in bits 19:8 (the transaction ID for
-an ingress error, the tracker index for a transaction error, the set for a
-set-full error, and for a fence the waits that timed out: bit 8 a snoop,
-bit 9 write data or CompAck, bit 10 a downstream credit). Word 1 holds the
-line number. A fence caused by a wait other than a snoop is logged as a
-timeout entry followed by the fence entry, and a snoop timeout is logged by
-itself when it happens. An entry that arrives while
-the log is full is lost and sets the overflow flag.
+an ingress error, the tracker index for a transaction error or a memory
+error, the set for a set-full error, and for a fence the waits that timed
+out: bit 8 a snoop, bit 9 write data or CompAck, bit 10 a downstream
+credit). Word 1 holds the line number. A fence caused by a wait other than a
+snoop is logged as a timeout entry followed by the fence entry, and a snoop
+timeout is logged by itself when it happens. An entry that arrives while the
+log is full is lost and sets the overflow flag.
+
+A memory read error names the requester of the read. A memory write error
+names the cluster that sent the data written: the requester of a
+write-back, and for other writes the owner whose dirty data a snoop
+collected (for a maintenance request, a back-invalidation or the read of a
+requester that was fenced). Its tracker index is that of the transaction
+that issued the write, which may have been reused by the time BRESP
+arrives.
 
 The sources are listed below.
 

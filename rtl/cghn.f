@@ -46,7 +46,6 @@ rtl/cghn_mem_r.sv
 rtl/cghn_mem_w.sv
 rtl/cghn_mem_b.sv
 rtl/cghn_mem_flush.sv
-rtl/cghn_mem_synd.sv
 rtl/cghn_mem.sv
 rtl/cghn_dbuf_bank.sv
 rtl/cghn_dbuf.sv

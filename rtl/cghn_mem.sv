@@ -16,7 +16,7 @@ module cghn_mem
     input  mem_req_t                       trk_mem_rd,
     output logic                           mem_trk_rd_ready,
     input  logic                           trk_mem_wr_valid,
-    input  mem_req_t                       trk_mem_wr,
+    input  mem_wr_t                        trk_mem_wr,
     output logic                           mem_trk_wr_ready,
     input  logic                           trk_mem_flush_valid,
     input  mem_req_t                       trk_mem_flush,
@@ -70,25 +70,21 @@ module cghn_mem
     output logic                           mem_reg_bresp_error_event
 );
 
-  logic     [WR_TABLE_DEPTH-1:0] table_valid;
-  line_t                         table_line        [WR_TABLE_DEPTH];
-  trk_t                          table_trk         [WR_TABLE_DEPTH];
-  logic     [WR_TABLE_DEPTH-1:0] table_free;
-  logic     [WR_TABLE_DEPTH-1:0] table_aw_eligible;
-  logic     [WR_TABLE_DEPTH-1:0] chk_match;
-  logic                          aw_take_valid;
-  logic     [       WR_ID_W-1:0] aw_take_id;
-  logic                          b_free_valid;
-  logic     [       WR_ID_W-1:0] b_free_id;
-  logic                          b_free_error;
-  logic                          ar_r_issue_valid;
-  mem_req_t                      ar_r_issue;
-  logic                          r_synd_valid;
-  synd_t                         r_synd;
-  logic                          r_synd_take;
-  logic                          b_synd_valid;
-  synd_t                         b_synd;
-  logic                          b_synd_take;
+  logic  [WR_TABLE_DEPTH-1:0] table_valid;
+  line_t                      table_line        [WR_TABLE_DEPTH];
+  trk_t                       table_trk         [WR_TABLE_DEPTH];
+  cl_t                        table_cluster     [WR_TABLE_DEPTH];
+  logic  [WR_TABLE_DEPTH-1:0] table_free;
+  logic  [WR_TABLE_DEPTH-1:0] table_aw_eligible;
+  logic  [WR_TABLE_DEPTH-1:0] chk_match;
+  logic                       aw_take_valid;
+  logic  [       WR_ID_W-1:0] aw_take_id;
+  logic                       b_free_valid;
+  logic  [       WR_ID_W-1:0] b_free_id;
+  logic                       b_free_error;
+  logic                       b_synd_valid;
+  synd_t                      b_synd;
+  logic                       b_synd_take;
 
   // ==========================================================================
   // Outstanding-write table
@@ -107,6 +103,7 @@ module cghn_mem
       .table_valid      (table_valid),
       .table_line       (table_line),
       .table_trk        (table_trk),
+      .table_cluster    (table_cluster),
       .table_free       (table_free),
       .table_aw_eligible(table_aw_eligible)
   );
@@ -143,16 +140,12 @@ module cghn_mem
       .hn_axi_araddr   (hn_axi_araddr),
       .hn_axi_arlen    (hn_axi_arlen),
       .hn_axi_arsize   (hn_axi_arsize),
-      .hn_axi_arburst  (hn_axi_arburst),
-      .ar_r_issue_valid(ar_r_issue_valid),
-      .ar_r_issue      (ar_r_issue)
+      .hn_axi_arburst  (hn_axi_arburst)
   );
 
   cghn_mem_r u_r (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .ar_r_issue_valid     (ar_r_issue_valid),
-      .ar_r_issue           (ar_r_issue),
       .axi_hn_rvalid        (axi_hn_rvalid),
       .hn_axi_rready        (hn_axi_rready),
       .axi_hn_rid           (axi_hn_rid),
@@ -163,10 +156,7 @@ module cghn_mem
       .mem_dbuf_wr          (mem_dbuf_wr),
       .dbuf_mem_wr_ready    (dbuf_mem_wr_ready),
       .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
-      .mem_trk_rd_done      (mem_trk_rd_done),
-      .r_synd_valid         (r_synd_valid),
-      .r_synd               (r_synd),
-      .r_synd_take          (r_synd_take)
+      .mem_trk_rd_done      (mem_trk_rd_done)
   );
 
   // ==========================================================================
@@ -211,6 +201,8 @@ module cghn_mem
       .axi_hn_bid               (axi_hn_bid),
       .axi_hn_bresp             (axi_hn_bresp),
       .table_line               (table_line),
+      .table_trk                (table_trk),
+      .table_cluster            (table_cluster),
       .b_free_valid             (b_free_valid),
       .b_free_id                (b_free_id),
       .b_free_error             (b_free_error),
@@ -235,21 +227,13 @@ module cghn_mem
   );
 
   // ==========================================================================
-  // Syndromes
+  // Write error syndromes
   // ==========================================================================
 
-  cghn_mem_synd u_synd (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .r_synd_valid      (r_synd_valid),
-      .r_synd            (r_synd),
-      .r_synd_take       (r_synd_take),
-      .b_synd_valid      (b_synd_valid),
-      .b_synd            (b_synd),
-      .b_synd_take       (b_synd_take),
-      .mem_fen_synd_valid(mem_fen_synd_valid),
-      .mem_fen_synd      (mem_fen_synd),
-      .fen_mem_synd_ready(fen_mem_synd_ready)
-  );
+  // A read error is logged by the tracker entry of the read, which knows its
+  // requester and line, so only write errors leave here.
+  assign mem_fen_synd_valid = b_synd_valid;
+  assign mem_fen_synd       = b_synd;
+  assign b_synd_take        = b_synd_valid && fen_mem_synd_ready;
 
 endmodule

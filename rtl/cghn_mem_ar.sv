@@ -22,9 +22,7 @@ module cghn_mem_ar
     output addr_t                         hn_axi_araddr,
     output logic     [               7:0] hn_axi_arlen,
     output logic     [               2:0] hn_axi_arsize,
-    output logic     [               1:0] hn_axi_arburst,
-    output logic                          ar_r_issue_valid,
-    output mem_req_t                      ar_r_issue
+    output logic     [               1:0] hn_axi_arburst
 );
 
   localparam int PARK_DEPTH = WR_TABLE_DEPTH;
@@ -303,15 +301,11 @@ module cghn_mem_ar
     end
   end
 
-  assign hn_axi_arvalid   = ar_valid_q;
-  assign hn_axi_arid      = ar_trk_q;
-
-  // Line of the read, for the syndrome of a failed read
-  assign ar_r_issue_valid = ar_load;
-  assign ar_r_issue       = ar_next;
-  assign hn_axi_araddr    = ar_addr_q;
-  assign hn_axi_arlen     = 8'(AXI_LEN);
-  assign hn_axi_arsize    = 3'(AXI_SIZE);
-  assign hn_axi_arburst   = AXI_BURST_INCR;
+  assign hn_axi_arvalid = ar_valid_q;
+  assign hn_axi_arid    = ar_trk_q;
+  assign hn_axi_araddr  = ar_addr_q;
+  assign hn_axi_arlen   = 8'(AXI_LEN);
+  assign hn_axi_arsize  = 3'(AXI_SIZE);
+  assign hn_axi_arburst = AXI_BURST_INCR;
 
 endmodule

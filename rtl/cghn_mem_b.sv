@@ -15,6 +15,8 @@ module cghn_mem_b
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic  [         1:0] axi_hn_bresp,
     input  line_t                table_line               [WR_TABLE_DEPTH],
+    input  trk_t                 table_trk                [WR_TABLE_DEPTH],
+    input  cl_t                  table_cluster            [WR_TABLE_DEPTH],
     output logic                 b_free_valid,
     output logic  [ WR_ID_W-1:0] b_free_id,
     output logic                 b_free_error,
@@ -107,8 +109,8 @@ module cghn_mem_b
     if (head_pop && head_error) begin
       synd_q.src     <= SYN_MEM_WRITE;
       synd_q.err     <= ERR_MEMORY;
-      synd_q.cluster <= '0;
-      synd_q.ident   <= 12'(head.id);
+      synd_q.cluster <= 4'(table_cluster[head.id]);
+      synd_q.ident   <= 12'(table_trk[head.id]);
       synd_q.rsvd    <= '0;
       synd_q.line    <= 32'(table_line[head.id]);
     end

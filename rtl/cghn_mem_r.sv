@@ -7,8 +7,6 @@ module cghn_mem_r
 (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  logic                        ar_r_issue_valid,
-    input  mem_req_t                    ar_r_issue,
     input  logic                        axi_hn_rvalid,
     output logic                        hn_axi_rready,
     input  logic         [AXI_ID_W-1:0] axi_hn_rid,
@@ -19,10 +17,7 @@ module cghn_mem_r
     output dbuf_wr_t                    mem_dbuf_wr,
     input  logic                        dbuf_mem_wr_ready,
     output logic                        mem_trk_rd_done_valid,
-    output mem_rd_done_t                mem_trk_rd_done,
-    output logic                        r_synd_valid,
-    output synd_t                       r_synd,
-    input  logic                        r_synd_take
+    output mem_rd_done_t                mem_trk_rd_done
 );
 
   localparam int SKID_DEPTH = 2;
@@ -45,14 +40,9 @@ module cghn_mem_r
   logic                                    head_pop;
   logic                                    beat_error;
   logic                                    line_error;
-  logic                                    head_needs_synd;
   trk_vec_t                                error_q;
   logic                                    done_valid_q;
   mem_rd_done_t                            done_q;
-  logic                                    synd_valid_q;
-  logic                                    synd_line_load_q;
-  synd_t                                   synd_q;
-  line_t                                   line_rdata;
 
   // ==========================================================================
   // R skid
@@ -84,12 +74,10 @@ module cghn_mem_r
   // Buffer write
   // ==========================================================================
 
-  // The last beat of a failed read waits for the syndrome register.
   assign beat_error = head.resp != AXI_RESP_OKAY;
   assign line_error = beat_error || error_q[head.id];
-  assign head_needs_synd = head.last && line_error;
 
-  assign mem_dbuf_wr_valid = head_valid && !(head_needs_synd && (synd_valid_q || synd_line_load_q));
+  assign mem_dbuf_wr_valid = head_valid;
   assign mem_dbuf_wr.trk_idx = head.id;
   assign mem_dbuf_wr.beat = beat_t'(head.last);
   assign mem_dbuf_wr.data = head.data;
@@ -125,55 +113,5 @@ module cghn_mem_r
 
   assign mem_trk_rd_done_valid = done_valid_q;
   assign mem_trk_rd_done       = done_q;
-
-  // ==========================================================================
-  // Syndrome
-  // ==========================================================================
-
-  // Line of each read, written when the read enters the AR register. A read
-  // keeps its tracker index until its last beat, so the entry is still valid
-  // when that beat fails.
-  cghn_ram_1r1w #(
-      .DEPTH(TRK_DEPTH),
-      .WIDTH($bits(line_t))
-  ) u_line (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .ram_we   (ar_r_issue_valid),
-      .ram_waddr(ar_r_issue.trk_idx),
-      .ram_wdata(ar_r_issue.line),
-      .ram_re   (head_pop && head_needs_synd),
-      .ram_raddr(head.id),
-      .ram_rdata(line_rdata)
-  );
-
-  // The entry waits one cycle for its line from the table.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      synd_line_load_q <= 1'b0;
-      synd_valid_q     <= 1'b0;
-    end else begin
-      synd_line_load_q <= head_pop && head_needs_synd;
-      if (synd_line_load_q || r_synd_take) begin
-        synd_valid_q <= synd_line_load_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_pop && head_needs_synd) begin
-      synd_q.src     <= SYN_MEM_READ;
-      synd_q.err     <= ERR_MEMORY;
-      synd_q.cluster <= '0;
-      synd_q.ident   <= 12'(head.id);
-      synd_q.rsvd    <= '0;
-    end
-    if (synd_line_load_q) begin
-      synd_q.line <= 32'(line_rdata);
-    end
-  end
-
-  assign r_synd_valid = synd_valid_q;
-  assign r_synd       = synd_q;
 
 endmodule

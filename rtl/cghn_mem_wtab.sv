@@ -5,20 +5,21 @@
 module cghn_mem_wtab
   import cghn_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          trk_mem_wr_valid,
-    input  mem_req_t                      trk_mem_wr,
-    output logic                          mem_trk_wr_ready,
-    input  logic                          aw_take_valid,
-    input  logic     [       WR_ID_W-1:0] aw_take_id,
-    input  logic                          b_free_valid,
-    input  logic     [       WR_ID_W-1:0] b_free_id,
-    output logic     [WR_TABLE_DEPTH-1:0] table_valid,
-    output line_t                         table_line       [WR_TABLE_DEPTH],
-    output trk_t                          table_trk        [WR_TABLE_DEPTH],
-    output logic     [WR_TABLE_DEPTH-1:0] table_free,
-    output logic     [WR_TABLE_DEPTH-1:0] table_aw_eligible
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         trk_mem_wr_valid,
+    input  mem_wr_t                      trk_mem_wr,
+    output logic                         mem_trk_wr_ready,
+    input  logic                         aw_take_valid,
+    input  logic    [       WR_ID_W-1:0] aw_take_id,
+    input  logic                         b_free_valid,
+    input  logic    [       WR_ID_W-1:0] b_free_id,
+    output logic    [WR_TABLE_DEPTH-1:0] table_valid,
+    output line_t                        table_line       [WR_TABLE_DEPTH],
+    output trk_t                         table_trk        [WR_TABLE_DEPTH],
+    output cl_t                          table_cluster    [WR_TABLE_DEPTH],
+    output logic    [WR_TABLE_DEPTH-1:0] table_free,
+    output logic    [WR_TABLE_DEPTH-1:0] table_aw_eligible
 );
 
   typedef logic [WR_TABLE_DEPTH-1:0] wr_vec_t;
@@ -29,6 +30,7 @@ module cghn_mem_wtab
   wr_vec_t wait_q      [WR_TABLE_DEPTH];
   line_t   line_q      [WR_TABLE_DEPTH];
   trk_t    trk_q       [WR_TABLE_DEPTH];
+  cl_t     cluster_q   [WR_TABLE_DEPTH];
   wr_vec_t free_vec;
   // Only the one-hot pick is needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,8 +105,9 @@ module cghn_mem_wtab
 
     always_ff @(posedge clk) begin
       if (alloc_vec[i]) begin
-        line_q[i] <= trk_mem_wr.line;
-        trk_q[i]  <= trk_mem_wr.trk_idx;
+        line_q[i]    <= trk_mem_wr.line;
+        trk_q[i]     <= trk_mem_wr.trk_idx;
+        cluster_q[i] <= trk_mem_wr.cluster;
       end
     end
 
@@ -116,7 +119,8 @@ module cghn_mem_wtab
   // ==========================================================================
 
   assign table_valid = valid_q;
-  assign table_line  = line_q;
-  assign table_trk   = trk_q;
+  assign table_line = line_q;
+  assign table_trk = trk_q;
+  assign table_cluster = cluster_q;
 
 endmodule

@@ -469,6 +469,13 @@ package cghn_pkg;
     line_t line;
   } mem_req_t;
 
+  // Memory write request, with the cluster that sent the data
+  typedef struct packed {
+    trk_t  trk_idx;
+    cl_t   cluster;
+    line_t line;
+  } mem_wr_t;
+
   typedef struct packed {
     trk_t trk_idx;
     logic error;

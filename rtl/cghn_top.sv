@@ -127,7 +127,7 @@ module cghn_top
   mem_req_t                        trk_mem_rd;
   logic                            mem_trk_rd_ready;
   logic                            trk_mem_wr_valid;
-  mem_req_t                        trk_mem_wr;
+  mem_wr_t                         trk_mem_wr;
   logic                            mem_trk_wr_ready;
   logic                            trk_mem_flush_valid;
   mem_req_t                        trk_mem_flush;

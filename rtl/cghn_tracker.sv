@@ -38,7 +38,7 @@ module cghn_tracker
     output mem_req_t                    trk_mem_rd,
     input  logic                        mem_trk_rd_ready,
     output logic                        trk_mem_wr_valid,
-    output mem_req_t                    trk_mem_wr,
+    output mem_wr_t                     trk_mem_wr,
     input  logic                        mem_trk_wr_ready,
     output logic                        trk_mem_flush_valid,
     output mem_req_t                    trk_mem_flush,
@@ -82,6 +82,7 @@ module cghn_tracker
   localparam int QUOTA_W = $clog2(INT_DEPTH + 1);
   localparam int SNP_W = $bits(snp_req_t);
   localparam int MEM_W = $bits(mem_req_t);
+  localparam int WR_W = $bits(mem_wr_t);
   localparam int UPD_W = $bits(trk_update_t);
   localparam int SYND_W = $bits(synd_t);
   localparam int RSP_W = $bits(rsp_req_t);
@@ -117,6 +118,7 @@ module cghn_tracker
   trk_vec_t                               wr_want;
   trk_vec_t                               flush_want;
   logic        [TRK_DEPTH-1:0][MEM_W-1:0] mem_payload;
+  logic        [TRK_DEPTH-1:0][ WR_W-1:0] wr_payload;
   trk_vec_t                               upd_want;
   logic        [TRK_DEPTH-1:0][UPD_W-1:0] upd_payload;
   trk_vec_t                               rsp_want;
@@ -446,6 +448,11 @@ module cghn_tracker
     assign snp_payload[i] = snp_payload_entry;
     assign upd_payload[i] = upd_payload_entry;
     assign mem_payload[i] = mem_req_t'{trk_idx: trk_t'(i), line: entry_line[i]};
+    assign wr_payload[i] = mem_wr_t'{
+            trk_idx: trk_t'(i),
+            cluster: entry_wdat_cluster[i],
+            line: entry_line[i]
+        };
   end
 
   // ==========================================================================
@@ -454,7 +461,7 @@ module cghn_tracker
 
   logic [SNP_W-1:0] snp_out;
   logic [MEM_W-1:0] rd_out;
-  logic [MEM_W-1:0] wr_out;
+  logic [ WR_W-1:0] wr_out;
   logic [MEM_W-1:0] flush_out;
   logic [UPD_W-1:0] upd_out;
 
@@ -492,19 +499,19 @@ module cghn_tracker
 
   cghn_trk_stage #(
       .N    (TRK_DEPTH),
-      .WIDTH(MEM_W)
+      .WIDTH(WR_W)
   ) u_wr_stage (
       .clk       (clk),
       .rst_n     (rst_n),
       .stage_req (wr_want),
-      .stage_data(mem_payload),
+      .stage_data(wr_payload),
       .stage_take(wr_take),
       .out_valid (trk_mem_wr_valid),
       .out_data  (wr_out),
       .out_ready (mem_trk_wr_ready)
   );
 
-  assign trk_mem_wr = mem_req_t'(wr_out);
+  assign trk_mem_wr = mem_wr_t'(wr_out);
 
   cghn_trk_stage #(
       .N    (TRK_DEPTH),

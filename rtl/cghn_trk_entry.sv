@@ -578,6 +578,11 @@ module cghn_trk_entry
     if (rd_done_hit) begin
       entry_d.rd_done  = 1'b1;
       entry_d.rd_error = mem_trk_rd_done.error;
+      if (mem_trk_rd_done.error) begin
+        entry_d.synd_pend = 1'b1;
+        entry_d.synd_src  = SYN_MEM_READ;
+        entry_d.synd_err  = ERR_MEMORY;
+      end
     end
     if (wr_take) begin
       entry_d.wr_issued = 1'b1;
@@ -768,11 +773,13 @@ module cghn_trk_entry
     end
   end
 
-  // Bad write data names the entry, like the tracker's other write data
-  // entries, a set-full error its set, and every other source the transaction.
+  // Bad write data and memory reads name the entry, like the tracker's other
+  // write data entries, a set-full error its set, and every other source the
+  // transaction.
   always_comb begin
     case (entry_q.synd_src)
       SYN_BAD_WDAT: synd_ident = SYND_IDENT_W'(ME);
+      SYN_MEM_READ: synd_ident = SYND_IDENT_W'(ME);
       SYN_SET_FULL: synd_ident = SYND_IDENT_W'(line_set(entry_q.line));
       default:      synd_ident = SYND_IDENT_W'(entry_q.txn_id);
     endcase

@@ -44,7 +44,7 @@ module tb_cghn_mem;
   mem_req_t                       trk_mem_rd;
   logic                           mem_trk_rd_ready;
   logic                           trk_mem_wr_valid;
-  mem_req_t                       trk_mem_wr;
+  mem_wr_t                        trk_mem_wr;
   logic                           mem_trk_wr_ready;
   logic                           trk_mem_flush_valid;
   mem_req_t                       trk_mem_flush;
@@ -285,8 +285,6 @@ module tb_cghn_mem;
   line_data_t   w_bursts           [             $];
   data_t        w_beat0;
   bit           w_have_beat0;
-  int           synd_read_queue    [             $];
-  line_t        synd_read_lines    [             $];
   line_t        synd_write_queue   [             $];
   int           bresp_errors;
   int           bresp_events;
@@ -499,6 +497,7 @@ module tb_cghn_mem;
     trk_mem_wr_valid = trk_wr_queue.size() != 0;
     if (trk_mem_wr_valid) begin
       trk_mem_wr.trk_idx = trk_t'(trk_wr_queue[0]);
+      trk_mem_wr.cluster = cl_t'(trk_wr_queue[0] % N_CLUSTERS);
       trk_mem_wr.line    = pool[entry_line[trk_wr_queue[0]]];
     end
 
@@ -635,8 +634,6 @@ module tb_cghn_mem;
              ));
       end else if (mem_trk_rd_done.error) begin
         reads_failed++;
-        synd_read_queue.push_back(e);
-        synd_read_lines.push_back(pool[entry_line[e]]);
         finish_entry(e);
       end else begin
         entry_state[e] = E_READ_CHECK;
@@ -699,25 +696,9 @@ module tb_cghn_mem;
     if (mem_fen_synd_valid && fen_mem_synd_ready) begin
       int found;
       found = -1;
-      if (mem_fen_synd.src == SYN_MEM_READ) begin
-        foreach (synd_read_queue[i]) begin
-          if ((found < 0) && (32'(mem_fen_synd.ident) == synd_read_queue[i])) begin
-            found = i;
-          end
-        end
-        if (found >= 0) begin
-          if (line_t'(mem_fen_synd.line) != synd_read_lines[found]) begin
-            fail($sformatf(
-                 "read error of entry %0d logged line %h, expected %h",
-                 mem_fen_synd.ident,
-                 mem_fen_synd.line,
-                 synd_read_lines[found]
-                 ));
-          end
-          synd_read_queue.delete(found);
-          synd_read_lines.delete(found);
-        end
-      end else if (mem_fen_synd.src == SYN_MEM_WRITE) begin
+      // Read errors are logged by the tracker, so only write errors come here.
+      // A write carries the cluster of its tracker index modulo N_CLUSTERS.
+      if (mem_fen_synd.src == SYN_MEM_WRITE) begin
         foreach (synd_write_queue[i]) begin
           if ((found < 0) && (line_t'(mem_fen_synd.line) == synd_write_queue[i])) begin
             found = i;
@@ -725,6 +706,10 @@ module tb_cghn_mem;
         end
         if (found >= 0) begin
           synd_write_queue.delete(found);
+          if (32'(mem_fen_synd.cluster) != 32'(mem_fen_synd.ident) % N_CLUSTERS) begin
+            fail($sformatf("write error of entry %0d names cluster %0d", mem_fen_synd.ident,
+                           mem_fen_synd.cluster));
+          end
         end
       end
       if ((found < 0) || (mem_fen_synd.err != ERR_MEMORY)) begin
@@ -867,7 +852,7 @@ module tb_cghn_mem;
     gen_synd_ready_pct = 100;
     knob_hold_b        = 1'b0;
     waited             = 0;
-    while ((busy_entries() != 0) || !writes_answered() || (synd_read_queue.size() != 0) ||
+    while ((busy_entries() != 0) || !writes_answered() ||
            (synd_write_queue.size() != 0)) begin
       step();
       waited++;

@@ -37,7 +37,7 @@ module tb_cghn_tracker_env
     input  mem_req_t                    trk_mem_rd,
     output logic                        mem_trk_rd_ready,
     input  logic                        trk_mem_wr_valid,
-    input  mem_req_t                    trk_mem_wr,
+    input  mem_wr_t                     trk_mem_wr,
     output logic                        mem_trk_wr_ready,
     input  logic                        trk_mem_flush_valid,
     input  mem_req_t                    trk_mem_flush,
@@ -1007,6 +1007,7 @@ module tb_cghn_tracker_env
     line_t      line_miss;
     line_t      line_error;
     sf_update_t update;
+    bit         found;
 
     // ReadShared on UQ(X) with clean data sets SC
     line_clean = make_line(11, 100);
@@ -1042,6 +1043,19 @@ module tb_cghn_tracker_env
       fail("read error did not clear the requester");
     end
     rresp_error[line_error] = 1'b0;
+
+    // The entry logs the read error with its requester and line
+    found = 1'b0;
+    foreach (synd_log[i]) begin
+      if ((synd_log[i].src == SYN_MEM_READ) && (synd_log[i].err == ERR_MEMORY)
+          && (synd_log[i].cluster == 4'd4) && (synd_log[i].line == 32'(line_error))
+          && (synd_log[i].ident < 12'(TRK_DEPTH))) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail("read error not logged with its requester and line");
+    end
   endtask
 
   task automatic case_chain();
