@@ -523,6 +523,10 @@ The following rules complete the table.
    clear, and the sharers' bits stay. A bad write data entry is logged with
    error 8, the owner's cluster number and the tracker index. Later requests
    for the line get error 8 until a MakeInvalid clears it.
+#. Write data marked clean from the recorded owner of an OW line is written
+   to memory as if it were marked dirty. The lookup has already left the
+   sharers' SC entry over stale memory, and the owner's data is the only
+   up-to-date copy. Nothing is logged.
 
 8.4 Allocation and back-invalidation
 ------------------------------------

@@ -557,7 +557,12 @@ module cghn_trk_entry
         entry_d.synd_err  = ERR_ILLEGAL;
       end
       // The lookup has already left SC of the sharers over stale memory, so
-      // invalid data from the owner of an OW line poisons the line.
+      // invalid data from the owner of an OW line poisons the line, and clean
+      // data from it is written as if it were dirty.
+      if (is_wb && entry_q.wb_write && (entry_q.old_state == SF_OW)
+          && (wdat_state == WDAT_CLEAN)) begin
+        entry_d.data_state = WDAT_DIRTY;
+      end
       if (is_wb && entry_q.wb_write && (entry_q.old_state == SF_OW)
           && (wdat_state == WDAT_INVALID)) begin
         entry_d.data_lost = 1'b1;
