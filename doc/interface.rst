@@ -636,8 +636,10 @@ Fencing cluster F does the following:
 - A granted write-back from F whose data never came poisons the line, and
   so does an Upgrade by F as the owner of an OW line, because F held the only
   dirty copy. A fenced requester that already had a unique grant (UC or UD)
-  but sent no CompAck may have written the line, so its line is poisoned
-  too.
+  may have written the line, so its line is poisoned too, whether or not its
+  CompAck had arrived. After the CompAck the line is one that F owns, and the
+  transaction's own update and the fence walk both leave it poisoned, so the
+  outcome does not depend on which of them reaches the entry first.
 - F's presence bits are masked in every later lookup, and a line that F owned
   is treated as poisoned.
 - A background walk clears F's bits in every set and leaves F's owned lines

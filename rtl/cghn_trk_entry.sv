@@ -303,8 +303,10 @@ module cghn_trk_entry
   // losing it to a fence poisons the line instead of leaving it INV.
   assign owner_upgrade_fenced = req_fenced && is_read && (entry_q.old_state == SF_OW)
       && entry_q.owner_present && (entry_q.owner == entry_q.cluster);
-  // A fenced requester that already had a unique grant may have written
-  // the line, so its entry is poisoned rather than cleared.
+  // A fenced requester that had a unique grant may have written the line, so
+  // its entry is poisoned rather than cleared. This holds after its CompAck
+  // as well, because an update op that makes it the owner comes after the
+  // fence and would otherwise leave the entry INV.
   assign unique_granted = entry_q.ack_need && (read_owner_miss
       || ((dirty ? entry_q.grant_if_dirty : entry_q.grant) inside {GRANT_UC, GRANT_UD}));
   assign granted_fenced = req_fenced && is_read && unique_granted;
