@@ -106,6 +106,7 @@ module cghn_tracker
   trk_vec_t                               entry_wdat_expect;
   cl_t                                    entry_wdat_cluster   [TRK_DEPTH];
   trk_vec_t                               entry_requester_live;
+  cl_vec_t                                entry_snoop_wait     [TRK_DEPTH];
   trk_vec_t                               entry_wake;
   trk_vec_t                               entry_retire;
   trk_vec_t                               entry_timeout;
@@ -428,6 +429,7 @@ module cghn_tracker
         .entry_wdat_expect(entry_wdat_expect[i]),
         .entry_wdat_cluster(entry_wdat_cluster[i]),
         .entry_requester_live(entry_requester_live[i]),
+        .entry_snoop_wait(entry_snoop_wait[i]),
         .snp_want(snp_want[i]),
         .snp_payload(snp_payload_entry),
         .rd_want(rd_want[i]),
@@ -717,6 +719,10 @@ module cghn_tracker
 
   cl_vec_t timeout_d;
 
+  // A cluster is busy while it has a live transaction or a snoop to it is
+  // still unanswered. A leave waits for both, so that a snoop decided before
+  // the leave walk passed its set is answered rather than counted as timed
+  // out, which would poison a line that the cluster gave up cleanly.
   always_comb begin
     trk_fen_busy = '0;
     timeout_d    = '0;
@@ -724,6 +730,7 @@ module cghn_tracker
       if (entry_requester_live[i]) begin
         trk_fen_busy[entry_cluster[i]] = 1'b1;
       end
+      trk_fen_busy = trk_fen_busy | entry_snoop_wait[i];
       if (entry_timeout[i]) begin
         timeout_d[entry_timeout_cluster[i]] = 1'b1;
       end

@@ -83,6 +83,7 @@ module cghn_trk_entry
     output logic            entry_wdat_expect,
     output cl_t             entry_wdat_cluster,
     output logic            entry_requester_live,
+    output cl_vec_t         entry_snoop_wait,
     // Channel requests
     output logic            snp_want,
     output snp_req_t        snp_payload,
@@ -717,6 +718,7 @@ module cghn_trk_entry
   assign entry_wdat_expect    = run && entry_q.wdat_wait;
   assign entry_wdat_cluster   = entry_q.data_source;
   assign entry_requester_live = is_req && (entry_q.phase != PH_FREE);
+  assign entry_snoop_wait     = (run && snp_need && !entry_q.snp_done) ? entry_q.targets : '0;
 
   always_comb begin
     entry_quota_wait = '0;

@@ -60,6 +60,8 @@ bind cghn_fence cghn_fence_chk u_cghn_fence_chk (
     .hn_cl_coh_ack          (hn_cl_coh_ack),
     .sf_all_init_done       (sf_all_init_done),
     .fen_all_active         (fen_all_active),
+    .fen_all_ack_next       (fen_all_ack_next),
+    .trk_fen_busy           (trk_fen_busy),
     .fen_all_join           (fen_all_join),
     .fen_all_fenced         (fen_all_fenced),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),

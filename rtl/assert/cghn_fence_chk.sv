@@ -11,6 +11,8 @@ module cghn_fence_chk
     input cl_vec_t     hn_cl_coh_ack,
     input logic        sf_all_init_done,
     input cl_vec_t     fen_all_active,
+    input cl_vec_t     fen_all_ack_next,
+    input cl_vec_t     trk_fen_busy,
     input cl_vec_t     fen_all_join,
     input cl_vec_t     fen_all_fenced,
     input logic        reg_fen_unfence_valid,
@@ -47,6 +49,18 @@ module cghn_fence_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       fen_all_active[c] == (state inside {COH_JOINED, COH_LEAVING}))
     else $error("cghn_fence: cluster %0d active disagrees with state", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) hn_cl_coh_ack[c] == $past(
+        fen_all_ack_next[c]
+    ))
+    else $error("cghn_fence: cluster %0d coh_ack is not the registered next value", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && ($past(
+        state
+    ) == COH_LEAVING) |-> $past(
+        !trk_fen_busy[c]
+    ))
+    else $error("cghn_fence: cluster %0d left with a transaction or snoop outstanding", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) hn_cl_coh_ack[c] |-> sf_all_init_done)
     else $error("cghn_fence: cluster %0d acked before init done", c);
