@@ -370,24 +370,30 @@ holds back its SNP credits delays only its own snoops. Snoops to one cluster
 may leave in any order, because two snoops of one line are never outstanding
 together (section 11).
 
-The snoop wait of H is counted from the cycle t0 in which the home takes the
-snoop into its snoop engine (the handshake of ``trk_snp_req`` or
-``scr_snp_req`` at ``cghn_snoop``) to the cycle t1 in which
-``hn_cl_snp_valid[H]`` is high with that snoop's ID. While H stays joined
-and not fenced, the wait is bounded as follows::
+The snoop wait of H is counted at the ports, from the cycle t0 in which the
+request that causes the snoop is valid on REQ with a credit to the cycle t1
+in which ``hn_cl_snp_valid[H]`` is high with that snoop (the request's line
+and the tracker index that its final response carries). While H stays
+joined and not fenced, the wait is bounded as follows::
 
-   t1 - t0 <= 4 + F + Z
+   t1 - t0 <= 10 + F + Z
 
 F is the number of SNP flits sent to H in cycles t0+1 to t1-1. Z is the
 number of cycles from t0+1 to t1-1 in which the home holds no SNP credit of
 H, which is the case in cycle t when the SNP credit pulses of H before cycle
 t, counted since H's join, equal the SNP flits sent to H up to and including
-cycle t. No term of the bound belongs to another cluster.
+cycle t. No term of the bound belongs to another cluster, and the credits,
+answers and fence of the other targets of the same snoop do not count.
 
-Waits before t0 are not part of the snoop wait. A request waits for an
-earlier transaction of its line, and a request of a set waits for a scrub
-query of that set (section 11), so those waits can depend on the cluster
-that the earlier transaction or query snoops.
+The bound holds for a request that meets no other work in the home. Every
+request accepted before t0 has ended at the ports by cycle t0-16 (its final
+response sent and its CompAck or write data accepted), except one that waits
+only for SNP credits, snoop answers or snoop data of a cluster other than H.
+From cycle t0-16 to t1 no other REQ flit is accepted, no AXI4 transfer takes
+place, the scrubber is disabled and ``STATUS.WALK_BUSY`` is low. Under other
+traffic a request also waits for admission and for snoop filter slots, and
+for an earlier transaction of its line or a scrub query of its set, which
+can in turn wait for the cluster that it snoops (section 11).
 
 8 Home protocol
 ===============
