@@ -1572,6 +1572,7 @@
   `include "cghn_tests_faults.svh"
   `include "cghn_tests_stale.svh"
   `include "cghn_tests_contain.svh"
+  `include "cghn_tests_known.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1623,6 +1624,13 @@
       "snoop_wait":                    test_snoop_wait();
       "lost_table_full":               test_lost_table_full();
       "lost_readout":                  test_lost_readout();
+      "owner_clean_wb":                test_owner_clean_wb();
+      "memory_error_cluster":          test_memory_error_cluster();
+      "fence_before_ack":              test_fence_before_ack();
+      "fence_after_ack":               test_fence_after_ack();
+      "fence_flits_rejoin":            test_fence_flits_rejoin();
+      "snoop_wait_ports":              test_snoop_wait_ports();
+      "leave_snoop_pending":           test_leave_snoop_pending();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
