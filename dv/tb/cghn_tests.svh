@@ -1573,6 +1573,7 @@
   `include "cghn_tests_stale.svh"
   `include "cghn_tests_contain.svh"
   `include "cghn_tests_verc.svh"
+  `include "cghn_tests_known.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1629,6 +1630,13 @@
       "rule_memory_error_cluster":     test_rule_memory_error_cluster();
       "rule_fenced_unique_grant":      test_rule_fenced_unique_grant();
       "rule_fence_stops_flits":        test_rule_fence_stops_flits();
+      "owner_clean_wb":                test_owner_clean_wb();
+      "memory_error_cluster":          test_memory_error_cluster();
+      "fence_before_ack":              test_fence_before_ack();
+      "fence_after_ack":               test_fence_after_ack();
+      "fence_flits_rejoin":            test_fence_flits_rejoin();
+      "snoop_wait_ports":              test_snoop_wait_ports();
+      "leave_snoop_pending":           test_leave_snoop_pending();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
