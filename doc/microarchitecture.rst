@@ -56,7 +56,8 @@ credit. The stages are given below.
 Cycle  Stage     Work
 =====  ========  ===================================================================
 0      accept    flit captured in the port register
-1      check     parity, opcode, offset, quarter, fence, ID in use, FIFO write
+1      check     parity, opcode, offset, quarter, fence, ID in use, FIFO write or
+                 cluster choice into the admission register
 2      admit     op arbiter, entry allocation, hazard CAM, array address to the macro
 3      read      array data, tag compare on every way, bypass select, write-table compare
 4      decide    protocol table, victim choice, new set value, memory read to the AR
@@ -64,8 +65,9 @@ Cycle  Stage     Work
 5      write     set written, decision and spawns to the tracker, ``arvalid`` high
 =====  ========  ===================================================================
 
-Under load a request also waits in its cluster FIFO for admission. The
-tests report that wait separately from the pipeline latency.
+Under load a request also waits in its cluster FIFO or in the admission
+register for admission. The tests report that wait separately from the
+pipeline latency.
 
 3 Unit interfaces
 =================
@@ -84,7 +86,7 @@ The main messages are listed below.
 =================================  ===========  ===========================================================
 Message                            Handshake    Meaning
 =================================  ===========  ===========================================================
-``ing_trk_req``                    valid/ready  head of a cluster's request FIFO, popped at admission
+``ing_trk_req``                    valid/ready  head of a cluster's request FIFO, taken into the admission register
 ``trk_sf_op``                      bank ready   one snoop filter op a cycle, only into a bank that is ready
 ``sf_trk_dec``                     event        decide result of an op, in the cycle after its decide cycle
 ``sf_trk_backinv``                 event        back-invalidation spawned into the offered internal entry
@@ -275,16 +277,54 @@ kept for back-invalidations and scrub queries, and at most a quarter of those
 (at least one) may wait on any one cluster. At admission the hazard CAM
 compares the line with every live entry and the set with every scrub lock. A
 hit puts the new entry at the tail of that line's wait chain, or parks it
-behind the scrub lock. The replay queue beats new requests at admission, and
-new requests are admitted round-robin over the clusters with a request
-waiting. The chosen request waits while its bank is busy, so that the choice
-does not depend on the bank lookup of every cluster. The request entry for
-the next admission is chosen a cycle ahead, so an entry freed in one cycle
-can be taken from the cycle after. A lookup that cannot allocate parks and
-is woken by the next retirement on its set or the next retirement of an
-internal entry.
+behind the scrub lock. The replay queue beats new requests at admission.
+The request entry for the next admission is chosen a cycle ahead, so an
+entry freed in one cycle can be taken from the cycle after. A lookup that
+cannot allocate parks and is woken by the next retirement on its set or the
+next retirement of an internal entry.
 
-5.1 Retirement
+5.1 Admission register
+----------------------
+
+New requests reach admission through one admission register, which the
+clusters share. A round-robin arbiter picks one cluster among those with a
+request waiting, and that request moves from the cluster's FIFO into the
+register. A request that arrives at an empty FIFO is offered in its check
+cycle straight from the flit register and is written to the FIFO only if
+it is not taken, so the register adds no cycle to the pipeline of section 2.
+The register loads whenever it is empty or its request is admitted, so one
+new request can be admitted every cycle.
+
+In the admit cycle the bank check, the hazard CAM, the entry write and the
+lookup op all start from the admission register, the replay queue head and
+the entry registers. The CAM compares the replay queue head whenever the
+queue holds an entry and the admission register otherwise, so its line is
+chosen from registers and not through the bank check. The request in the
+register is therefore admitted once the replay queue is empty, no update op
+or clear takes the cycle, its bank is ready and a request entry is free.
+Until then it stays in the register and the arbiter does not move, so the
+choice does not depend on the bank of every cluster's head. The CAM compares
+in the admit cycle with the entries of that cycle, so the rules of section
+5.2 for a retirement in the admit cycle apply unchanged.
+
+The register keeps the following rules:
+
+- A cluster has at most one request in the register, and its next request
+  can be chosen at the earliest in the admit cycle of the previous one, so
+  requests of one cluster are admitted in their FIFO order.
+- Two requests on one line, from two clusters in one cycle, are admitted in
+  two cycles. The second is chosen in the admit cycle of the first, and its
+  CAM sees the first entry and links behind it.
+- The ID of a request is marked in use in its check cycle, so a duplicate ID
+  that arrives while the request waits in the register is refused like one
+  behind a request in the FIFO.
+- The request is dropped in the first cycle in which its cluster's
+  ``coh_ack`` is low, like the requests in the cluster's FIFO, and is never
+  admitted. While valid it counts as a live transaction of its cluster
+  (``trk_fen_busy``), so a leave waits for it.
+- Reset clears the register together with the entries.
+
+5.2 Retirement
 --------------
 
 Retirement takes two cycles, so that the choice among all entries and the
@@ -332,7 +372,7 @@ matches nothing. The retiring entry keeps its way pinned through the retire
 cycle, and the successor holds it from the next cycle, so a lookup of the
 set sees the way pinned in every cycle.
 
-5.2 Channel picks
+5.3 Channel picks
 -----------------
 
 Each channel from the entries to another unit (snoop requests, memory reads,
