@@ -15,6 +15,8 @@ module cghn_ing_req_props
     input logic                             refuse_s1,
     input logic                             ing_set_valid_s1,
     input logic                             fifo_push_ready,
+    input logic                             fifo_push,
+    input logic                             bypass_take_s1,
     input logic                             fifo_pop,
     input logic [$clog2(REQ_CREDITS+1)-1:0] fifo_count
 );
@@ -84,7 +86,7 @@ module cghn_ing_req_props
     end else begin
       active_q     <= fen_ing_active;
       fifo_count_q <= fifo_count;
-      push_q       <= accept_s1;
+      push_q       <= fifo_push;
       pop_q        <= fifo_pop;
       refuse_q     <= refuse_s1;
     end
@@ -102,6 +104,9 @@ module cghn_ing_req_props
       assert (ing_set_valid_s1 == accept_s1);
       assert (!hn_cl_req_credit || fen_ing_active);
       assert (!fen_ing_join || (fifo_count == '0));
+      assert (accept_s1 == (fifo_push || bypass_take_s1));
+      assert (!(fifo_push && bypass_take_s1));
+      assert (!bypass_take_s1 || (fifo_count == '0));
     end
     if (rst_n && !first_q) begin
       assert (fifo_count == fifo_count_q + COUNT_W'(push_q) - COUNT_W'(pop_q));
@@ -121,6 +126,8 @@ bind cghn_ing_req cghn_ing_req_props u_cghn_ing_req_props (
     .refuse_s1       (refuse_s1),
     .ing_set_valid_s1(ing_set_valid_s1),
     .fifo_push_ready (fifo_push_ready),
+    .fifo_push       (fifo_push),
+    .bypass_take_s1  (bypass_take_s1),
     .fifo_pop        (fifo_pop),
     .fifo_count      (fifo_count)
 );

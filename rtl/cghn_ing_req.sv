@@ -39,8 +39,14 @@ module cghn_ing_req
   err_e                    err_s1;
   logic                    accept_s1;
   logic                    refuse_s1;
+  ing_req_t                request_s1;
+  logic                    bypass_s1;
+  logic                    bypass_take_s1;
+  logic                    fifo_push;
   logic                    fifo_pop_valid;
+  ing_req_t                fifo_pop_data;
   logic                    fifo_pop;
+  logic                    req_take;
   // The credits keep the FIFO from overflowing
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *)logic                    fifo_push_ready;
@@ -102,9 +108,22 @@ module cghn_ing_req
   // Request FIFO
   // ==========================================================================
 
+  assign request_s1 = '{
+          op: flit_s1.op,
+          txn_id: flit_s1.txn_id,
+          line: addr_to_line(flit_s1.addr)
+      };
+
+  // A request that finds the FIFO empty is offered to the tracker in its
+  // check cycle and is written to the FIFO only if the tracker does not
+  // take it, so the FIFO adds no cycle ahead of the admission register.
+  assign bypass_s1 = accept_s1 && !fifo_pop_valid;
+  assign bypass_take_s1 = bypass_s1 && trk_ing_req_ready;
+  assign fifo_push = accept_s1 && !bypass_take_s1;
+
   // A cluster that leaves coherency loses the requests still queued here, so
   // the FIFO drains while the cluster is inactive.
-  assign fifo_pop  = fifo_pop_valid && (trk_ing_req_ready || !fen_ing_active);
+  assign fifo_pop = fifo_pop_valid && (trk_ing_req_ready || !fen_ing_active);
 
   cghn_fifo #(
       .DEPTH(REQ_CREDITS),
@@ -112,16 +131,18 @@ module cghn_ing_req
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(accept_s1),
+      .push_valid(fifo_push),
       .push_ready(fifo_push_ready),
-      .push_data ({flit_s1.op, flit_s1.txn_id, addr_to_line(flit_s1.addr)}),
+      .push_data (request_s1),
       .pop_valid (fifo_pop_valid),
       .pop_ready (fifo_pop),
-      .pop_data  (ing_trk_req),
+      .pop_data  (fifo_pop_data),
       .count     (fifo_count)
   );
 
-  assign ing_trk_req_valid = fifo_pop_valid && fen_ing_active;
+  assign ing_trk_req_valid = (fifo_pop_valid && fen_ing_active) || bypass_s1;
+  assign ing_trk_req       = fifo_pop_valid ? fifo_pop_data : request_s1;
+  assign req_take          = ing_trk_req_valid && trk_ing_req_ready;
   assign ing_set_valid_s1  = accept_s1;
   assign ing_set_txn_s1    = flit_s1.txn_id;
 
@@ -131,9 +152,7 @@ module cghn_ing_req
 
   // A refused request frees its credit at once. One sent without a credit
   // consumed none.
-  assign credit_return = {
-    fifo_pop && fen_ing_active, refuse_s1 && (err_s1 != ERR_NO_CREDIT)
-  };
+  assign credit_return     = {req_take, refuse_s1 && (err_s1 != ERR_NO_CREDIT)};
 
   cghn_ing_credit #(
       .CREDITS(REQ_CREDITS)

@@ -74,6 +74,8 @@ bind cghn_ing_req cghn_ing_req_formal_sva u_cghn_ing_req_formal_sva (
     .refuse_s1       (refuse_s1),
     .ing_set_valid_s1(ing_set_valid_s1),
     .fifo_push_ready (fifo_push_ready),
+    .fifo_push       (fifo_push),
+    .bypass_take_s1  (bypass_take_s1),
     .fifo_pop        (fifo_pop),
     .fifo_count      (fifo_count)
 );

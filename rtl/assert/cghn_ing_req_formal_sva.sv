@@ -18,6 +18,8 @@ module cghn_ing_req_formal_sva
     input logic                             refuse_s1,
     input logic                             ing_set_valid_s1,
     input logic                             fifo_push_ready,
+    input logic                             fifo_push,
+    input logic                             bypass_take_s1,
     input logic                             fifo_pop,
     input logic [$clog2(REQ_CREDITS+1)-1:0] fifo_count
 );
@@ -41,7 +43,7 @@ module cghn_ing_req_formal_sva
     if (!rst_n) begin
       expected_count_q <= '0;
     end else begin
-      expected_count_q <= fifo_count + COUNT_W'(accept_s1) - COUNT_W'(fifo_pop);
+      expected_count_q <= fifo_count + COUNT_W'(fifo_push) - COUNT_W'(fifo_pop);
     end
   end
 
@@ -65,6 +67,15 @@ module cghn_ing_req_formal_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count == expected_count_q)
   else $error("cghn_ing_req: request FIFO changed without admission");
+
+  assert property (@(posedge clk) disable iff (!rst_n) accept_s1 == (fifo_push || bypass_take_s1))
+  else $error("cghn_ing_req: accepted request neither queued nor taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push && bypass_take_s1))
+  else $error("cghn_ing_req: request both queued and taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bypass_take_s1 |-> fifo_count == '0)
+  else $error("cghn_ing_req: request taken ahead of queued ones");
 
 endmodule
 

@@ -407,7 +407,7 @@ module tb_cghn_ingress;
           || got.req.line != 32'h0001_2345) begin
         fail("good request: wrong fields");
       end
-      if (got.cycle != sent_cycle + 2) begin
+      if (got.cycle != sent_cycle + 1) begin
         fail($sformatf("good request: head in cycle %0d, flit in cycle %0d", got.cycle, sent_cycle
              ));
       end
@@ -459,6 +459,24 @@ module tb_cghn_ingress;
     end
     req_log.delete();
     expect_quiet("duplicate ID");
+
+    // The tracker takes a request in its check cycle, and a duplicate of its
+    // ID in the next cycle is refused while the request waits for admission
+    send_req(0, REQ_READ_SHARED, 6'd22, good_addr(32'h210));
+    send_req(0, REQ_READ_UNIQUE, 6'd22, good_addr(32'h211));
+    settle();
+    if (req_log.size() != 1 || req_log[0].req.line != 32'h210 || req_log[0].req.txn_id != 6'd22)
+    begin
+      fail("duplicate ID behind a taken request: first request not taken once");
+    end
+    req_log.delete();
+    expect_error(0, 6'd22, ERR_DUP_ID, "duplicate ID behind a taken request");
+    rsp_ing_dat_free_valid[0] = 1'b1;
+    rsp_ing_dat_free_txn[0]   = 6'd22;
+    @(negedge clk);
+    rsp_ing_dat_free_valid[0] = 1'b0;
+    expect_quiet("duplicate ID behind a taken request");
+    expect_credits_back(0, "duplicate ID behind a taken request");
 
     // No credit: a fifth request with four credits and a stalled tracker
     trk_ing_req_ready[1] = 1'b0;
