@@ -68,6 +68,8 @@ module cghn_tracker_props
   logic     first_q;
   line_t    watch_line;
   line_t    admit_line;
+  line_t    taken_line;
+  line_t    taken_line_q;
   logic     admit_on_watch;
   trk_vec_t head;
   logic     two_heads;
@@ -213,14 +215,24 @@ module cghn_tracker_props
   // Admission order on the watched line
   // ==========================================================================
 
+  // The admission register holds the last request taken from a FIFO, and
+  // a new request is admitted from it.
   always_comb begin
-    admit_line = '0;
+    taken_line = '0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (trk_ing_req_ready[c]) begin
-        admit_line = admit_line | ing_trk_req[c].line;
+        taken_line = taken_line | ing_trk_req[c].line;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (trk_ing_req_ready != '0) begin
+      taken_line_q <= taken_line;
+    end
+  end
+
+  assign admit_line = taken_line_q;
 
   assign admit_on_watch = admit_new_valid && (admit_line == watch_line);
 

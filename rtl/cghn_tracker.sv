@@ -53,11 +53,7 @@ module cghn_tracker
     output rsp_req_t                    trk_rsp_req,
     input  cl_vec_t                     rsp_trk_req_ready,
     input  trk_vec_t                    rsp_trk_sent,
-    // Fencing, not the handshake state, decides what the tracker drops.
-    /* verilator lint_off UNUSEDSIGNAL */
-    (* unused *)
     input  cl_vec_t                     fen_all_active,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  cl_vec_t                     fen_all_fenced,
     input  logic                        fen_all_tick,
     input  logic                        fen_trk_walk_valid,
@@ -153,6 +149,7 @@ module cghn_tracker
   trk_vec_t                               queue_push;
   logic                                   int_free_valid;
   trk_t                                   int_free_idx;
+  cl_vec_t                                stage_busy;
 
   cghn_trk_admit u_admit (
       .clk                (clk),
@@ -169,6 +166,7 @@ module cghn_tracker
       .ing_trk_req_valid  (ing_trk_req_valid),
       .ing_trk_req        (ing_trk_req),
       .trk_ing_req_ready  (trk_ing_req_ready),
+      .fen_all_active     (fen_all_active),
       .upd_valid          (upd_valid),
       .upd_data           (upd_data),
       .upd_ready          (upd_ready),
@@ -195,7 +193,8 @@ module cghn_tracker
       .admit_mode         (admit_mode_raw),
       .admit_link_valid   (admit_link_valid),
       .admit_link_hit     (admit_link_hit),
-      .queue_push         (queue_push)
+      .queue_push         (queue_push),
+      .stage_busy         (stage_busy)
   );
 
   // ==========================================================================
@@ -710,8 +709,10 @@ module cghn_tracker
 
   cl_vec_t timeout_d;
 
+  // A request in the admission register counts as live, so a leave waits
+  // for it.
   always_comb begin
-    trk_fen_busy = '0;
+    trk_fen_busy = stage_busy;
     timeout_d    = '0;
     for (int i = 0; i < TRK_DEPTH; i++) begin
       if (entry_requester_live[i]) begin

@@ -22,6 +22,7 @@ module cghn_trk_admit
     input  cl_vec_t                   ing_trk_req_valid,
     input  ing_req_t                  ing_trk_req        [N_CLUSTERS],
     output cl_vec_t                   trk_ing_req_ready,
+    input  cl_vec_t                   fen_all_active,
     input  logic                      upd_valid,
     input  trk_update_t               upd_data,
     output logic                      upd_ready,
@@ -51,7 +52,8 @@ module cghn_trk_admit
     output trk_mode_e                 admit_mode,
     output logic                      admit_link_valid,
     output trk_vec_t                  admit_link_hit,
-    output trk_vec_t                  queue_push
+    output trk_vec_t                  queue_push,
+    output cl_vec_t                   stage_busy
 );
 
   localparam int REPLAY_DEPTH = 2;
@@ -159,52 +161,98 @@ module cghn_trk_admit
   // Candidates
   // ==========================================================================
 
-  localparam int REQ_W_BITS = $bits(ing_req_t);
-
-  logic     [REQ_W_BITS-1:0] new_req_bits;
-  ing_req_t                  new_req;
-  logic                      new_ok;
-  cl_vec_t                   cluster_grant;
-  cl_t                       cluster_index;
-  logic                      sel_update;
-  logic                      sel_clear;
-  logic                      sel_replay;
-  logic                      sel_new;
-  logic                      sel_walk;
-  logic                      sel_probe;
-  logic                      walk_ok;
-  logic                      probe_ok;
-  logic                      background_first;
+  logic new_ok;
+  logic sel_update;
+  logic sel_clear;
+  logic sel_replay;
+  logic sel_new;
+  logic sel_walk;
+  logic sel_probe;
+  logic walk_ok;
+  logic probe_ok;
+  logic background_first;
 
   localparam int BACKGROUND_LIMIT = 8;
   localparam int BACKGROUND_W = $clog2(BACKGROUND_LIMIT + 1);
 
   logic [BACKGROUND_W-1:0] background_wait_q;
 
-  // The cluster is chosen among valid heads alone, and its head waits while
-  // its bank is busy. Checking every head's bank first would put the head
-  // data, the bank lookup and the choice ahead of the hazard CAM.
+  // ==========================================================================
+  // Admission register
+  // ==========================================================================
+
+  localparam int REQ_W_BITS = $bits(ing_req_t);
+
+  logic     [REQ_W_BITS-1:0] head_bits;
+  ing_req_t                  head_req;
+  cl_vec_t                   cluster_grant;
+  cl_t                       cluster_index;
+  logic                      head_any;
+  logic                      stage_valid_q;
+  cl_vec_t                   stage_grant_q;
+  cl_t                       stage_cluster_q;
+  ing_req_t                  stage_req_q;
+  logic                      stage_active;
+  logic                      stage_load;
+
+  // The cluster is chosen a cycle ahead of admission, among valid heads
+  // alone, and its request waits in the register while its bank is busy.
+  // Admission then starts from registers, and the head data, the cluster
+  // choice and the bank lookup stay off the path into the hazard CAM.
   cghn_rr_arb #(
       .N(N_CLUSTERS)
   ) u_cluster_arb (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_req      (ing_trk_req_valid),
-      .arb_advance  (sel_new),
+      .arb_advance  (stage_load && head_any),
       .arb_gnt      (cluster_grant),
       .arb_gnt_index(cluster_index)
   );
 
+  assign head_any = ing_trk_req_valid != '0;
+
   // The granted head is selected by the one-hot grant, which is ready before
   // its index.
   always_comb begin
-    new_req_bits = '0;
+    head_bits = '0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
-      new_req_bits = new_req_bits | ({REQ_W_BITS{cluster_grant[c]}} & REQ_W_BITS'(ing_trk_req[c]));
+      head_bits = head_bits | ({REQ_W_BITS{cluster_grant[c]}} & REQ_W_BITS'(ing_trk_req[c]));
     end
   end
 
-  assign new_req = ing_req_t'(new_req_bits);
+  assign head_req = ing_req_t'(head_bits);
+
+  // A request whose cluster has lost coh_ack is dropped, like the requests
+  // in that cluster's FIFO.
+  assign stage_active = (stage_grant_q & fen_all_active) != '0;
+  assign stage_load = !stage_valid_q || !stage_active || sel_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_load) begin
+      stage_valid_q <= head_any;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_grant_q   <= '0;
+      stage_cluster_q <= '0;
+      stage_req_q     <= '0;
+    end else if (stage_load && head_any) begin
+      stage_grant_q   <= cluster_grant;
+      stage_cluster_q <= cluster_index;
+      stage_req_q     <= head_req;
+    end
+  end
+
+  assign stage_busy = stage_valid_q ? (stage_grant_q & fen_all_active) : '0;
+
+  // ==========================================================================
+  // Op arbiter
+  // ==========================================================================
 
   assign sel_update = upd_valid && sf_trk_bank_ready[set_bank(line_set(upd_data.line))];
   assign sel_clear = !sel_update && scr_trk_clear_valid && sf_trk_bank_ready[set_bank(
@@ -223,10 +271,13 @@ module cghn_trk_admit
   assign background_first = (background_wait_q == BACKGROUND_W'(BACKGROUND_LIMIT))
       && (walk_ok || probe_ok);
 
-  assign new_ok = (ing_trk_req_valid != '0) && req_free_valid && sf_trk_bank_ready[set_bank(
-      line_set(new_req.line)
+  assign new_ok = stage_valid_q && stage_active && req_free_valid && sf_trk_bank_ready[set_bank(
+      line_set(stage_req_q.line)
   )];
-  assign sel_new = !sel_update && !sel_clear && !sel_replay && !background_first && new_ok;
+  // A new request waits while the replay queue holds an entry, even one
+  // whose bank is busy, so that the hazard CAM takes its line from
+  // registers and never through the bank check.
+  assign sel_new = !sel_update && !sel_clear && !replay_valid && !background_first && new_ok;
   assign sel_walk = !sel_update && !sel_clear && !sel_replay && !sel_new && walk_ok;
   assign sel_probe = !sel_update && !sel_clear && !sel_replay && !sel_new && !sel_walk && probe_ok;
 
@@ -280,8 +331,10 @@ module cghn_trk_admit
   // ==========================================================================
 
   line_t    lookup_line;
-  set_t     lookup_set;
-  trk_vec_t line_equal;
+  trk_vec_t new_line_equal;
+  trk_vec_t new_set_equal;
+  trk_vec_t replay_line_equal;
+  trk_vec_t replay_set_equal;
   trk_vec_t set_equal;
   trk_vec_t probe_set_equal;
   trk_vec_t req_tail_hit;
@@ -293,34 +346,40 @@ module cghn_trk_admit
   way_vec_t probe_pinned;
   logic     lookup_hit;
 
-  assign lookup_line = sel_replay ? replay_head.line : new_req.line;
-  assign lookup_set  = line_set(lookup_line);
+  assign lookup_line = replay_valid ? replay_head.line : stage_req_q.line;
 
+  // The admission register and the replay head are compared side by side,
+  // each straight from its register, and the replay select picks the
+  // result per entry. Selecting the line ahead of the compare put the select
+  // fan-out in series with the CAM. Back-invalidations live in internal
+  // entries only, so the replay compares its whole line with those alone.
   always_comb begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
       logic live;
+      logic line_equal;
       live = entry_phase[i] != PH_FREE;
-      line_equal[i] = entry_line[i] == lookup_line;
-      set_equal[i] = live && (line_set(entry_line[i]) == lookup_set);
+      new_line_equal[i] = entry_line[i] == stage_req_q.line;
+      new_set_equal[i] = line_set(entry_line[i]) == line_set(stage_req_q.line);
+      replay_line_equal[i] = (i >= REQ_DEPTH) && (entry_line[i] == replay_head.line);
+      replay_set_equal[i] = line_set(entry_line[i]) == line_set(replay_head.line);
+      line_equal = replay_valid ? replay_line_equal[i] : new_line_equal[i];
+      set_equal[i] = live && (replay_valid ? replay_set_equal[i] : new_set_equal[i]);
       probe_set_equal[i] = live && (line_set(entry_line[i]) == scr_trk_probe_set);
-      req_tail_hit[i] = live && entry_tail[i] && (entry_kind[i] == KIND_REQ) && line_equal[i];
-      backinv_tail_hit[i] = live && entry_tail[i] && (entry_kind[i] == KIND_BACKINV)
-          && line_equal[i];
+      req_tail_hit[i] = live && entry_tail[i] && (entry_kind[i] == KIND_REQ) && new_line_equal[i];
+      backinv_tail_hit[i] = live && entry_tail[i] && (entry_kind[i] == KIND_BACKINV) && line_equal;
       scrub_hit[i] = set_equal[i] && (entry_kind[i] == KIND_SCRUB);
     end
   end
 
   // A replay is the head of its own chain, so it compares with internal
-  // entries only and never with itself or its followers. The choice uses
-  // the early replay select, because the result only counts for an
-  // admission.
-  assign pred_hit = (!sel_replay && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
+  // entries only and never with itself or its followers.
+  assign pred_hit = (!replay_valid && (req_tail_hit != '0)) ? req_tail_hit : backinv_tail_hit;
 
   // A replay leaves its own way out of its pinned ways, because a way taken
   // over from a retired back-invalidation is empty and the replay may have
   // to allocate it. Pinned against itself, the replay would park holding the
   // way, and parked holders can take every way of a set for good.
-  assign lookup_self = sel_replay ? trk_vec_t'(1) << replay_head.trk_idx : '0;
+  assign lookup_self = replay_valid ? trk_vec_t'(1) << replay_head.trk_idx : '0;
 
   always_comb begin
     lookup_pinned = '0;
@@ -367,8 +426,8 @@ module cghn_trk_admit
     end else if (sel_replay || sel_new) begin
       trk_sf_op.kind    = OP_LOOKUP;
       trk_sf_op.trk_idx = sel_replay ? replay_head.trk_idx : req_free_idx;
-      trk_sf_op.cluster = sel_replay ? replay_head.cluster : cluster_index;
-      trk_sf_op.req_op  = sel_replay ? replay_head.op : new_req.op;
+      trk_sf_op.cluster = sel_replay ? replay_head.cluster : stage_cluster_q;
+      trk_sf_op.req_op  = sel_replay ? replay_head.op : stage_req_q.op;
       trk_sf_op.line    = lookup_line;
       trk_sf_op.pinned  = lookup_pinned;
     end else if (sel_walk) begin
@@ -396,12 +455,12 @@ module cghn_trk_admit
   assign trk_fen_walk_ready = sel_walk;
   assign trk_scr_probe_ready = sel_probe;
   assign replay_pop = sel_replay;
-  assign trk_ing_req_ready = sel_new ? cluster_grant : '0;
+  assign trk_ing_req_ready = stage_load ? cluster_grant : '0;
 
   assign admit_new_valid = sel_new;
   assign admit_new_idx = req_free_idx;
-  assign admit_cluster = cluster_index;
-  assign admit_req = new_req;
+  assign admit_cluster = stage_cluster_q;
+  assign admit_req = stage_req_q;
   assign admit_replay_valid = sel_replay;
   assign admit_replay_idx = replay_head.trk_idx;
   assign admit_link_valid = (sel_new || sel_replay) && (pred_hit != '0);

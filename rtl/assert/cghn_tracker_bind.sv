@@ -45,5 +45,9 @@ bind cghn_tracker cghn_tracker_chk u_cghn_tracker_chk (
     .admit_new_idx       (admit_new_idx),
     .replay_valid        (u_admit.replay_valid),
     .replay_line         (u_admit.replay_head.line),
-    .update_selected     (u_admit.sel_update || u_admit.sel_clear)
+    .update_selected     (u_admit.sel_update || u_admit.sel_clear),
+    .fen_all_active      (fen_all_active),
+    .stage_valid         (u_admit.stage_valid_q),
+    .stage_grant         (u_admit.stage_grant_q),
+    .stage_req           (u_admit.stage_req_q)
 );

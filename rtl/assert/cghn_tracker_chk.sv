@@ -48,7 +48,11 @@ module cghn_tracker_chk
     input trk_t                    admit_new_idx,
     input logic                    replay_valid,
     input line_t                   replay_line,
-    input logic                    update_selected
+    input logic                    update_selected,
+    input cl_vec_t                 fen_all_active,
+    input logic                    stage_valid,
+    input cl_vec_t                 stage_grant,
+    input ing_req_t                stage_req
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -114,6 +118,10 @@ module cghn_tracker_chk
   )] && !update_selected |-> !admit_new_valid && admit_replay_valid)
   else $error("cghn_tracker: new request admitted ahead of the replay queue");
 
+  // The hazard CAM takes the replay head whenever one is queued.
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid |-> !admit_new_valid)
+  else $error("cghn_tracker: new request admitted while a replay is queued");
+
   // The entry for a new request is chosen a cycle ahead.
   assert property (@(posedge clk) disable iff (!rst_n)
       admit_new_valid |-> (admit_new_idx < trk_t'(REQ_DEPTH))
@@ -126,6 +134,35 @@ module cghn_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (trk_ing_req_ready & ~ing_trk_req_valid) == '0)
   else $error("cghn_tracker: pop of an empty request FIFO");
+
+  // Admission register
+  logic stage_active;
+
+  assign stage_active = (stage_grant & fen_all_active) != '0;
+
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> $onehot(stage_grant))
+  else $error("cghn_tracker: admission register without exactly one cluster");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_new_valid |-> stage_valid && stage_active)
+  else $error("cghn_tracker: new request admitted without a request of an active cluster");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_ing_req_ready != '0) |-> !stage_valid || !stage_active || admit_new_valid)
+  else $error("cghn_tracker: admission register overwritten");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && stage_active && !admit_new_valid
+      |=> stage_valid && $stable(
+      stage_grant
+  ) && $stable(
+      stage_req
+  ))
+  else $error("cghn_tracker: request in the admission register dropped or changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && !stage_active && (trk_ing_req_ready == '0) |=> !stage_valid)
+  else $error("cghn_tracker: request of an inactive cluster kept");
 
   // ==========================================================================
   // Internal entries

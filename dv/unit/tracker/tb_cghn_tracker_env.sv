@@ -161,6 +161,8 @@ module tb_cghn_tracker_env
   int           seen_link_retire;
   int           seen_retry_retire;
   int           seen_admit_noted;
+  int           admit_chain_count     [    line_t];
+  int           admit_cycles          [    line_t] [$];
   way_vec_t     first_pinned          [    line_t];
   logic         handover_q;
   trk_t         handover_idx_q;
@@ -548,6 +550,16 @@ module tb_cghn_tracker_env
         seen_admit_noted++;
       end
 
+      // New admissions from the admission register, by line
+      if (tb_cghn_tracker.dut.admit_new_valid) begin
+        admit_cycles[tb_cghn_tracker.dut.admit_req.line].push_back(cycle);
+        if (tb_cghn_tracker.dut.admit_mode == MODE_CHAIN) begin
+          admit_chain_count[tb_cghn_tracker.dut.admit_req.line] =
+              admit_chain_count.exists(tb_cghn_tracker.dut.admit_req.line) ?
+              admit_chain_count[tb_cghn_tracker.dut.admit_req.line] + 1 : 1;
+        end
+      end
+
       // The successor holds the retiring entry's way from the next cycle
       if (handover_q && (!tb_cghn_tracker.dut.entry_way_valid[handover_idx_q]
                          || (tb_cghn_tracker.dut.entry_way[handover_idx_q] != handover_way_q))) begin
@@ -829,6 +841,9 @@ module tb_cghn_tracker_env
   endtask
 
   function automatic logic tracker_idle();
+    if (tb_cghn_tracker.dut.u_admit.stage_valid_q) begin
+      return 1'b0;
+    end
     for (int i = 0; i < TRK_DEPTH; i++) begin
       if (tb_cghn_tracker.dut.entry_phase[i] != PH_FREE) begin
         return 1'b0;
@@ -1617,12 +1632,20 @@ module tb_cghn_tracker_env
         fail("scrub probe made no set lock");
         return;
       end
-      scr_trk_done_valid = 1'b1;
-      scr_trk_done_idx   = trk_t'(scrub_idx);
-      @(negedge clk);
-      scr_trk_done_valid = 1'b0;
-      repeat (offset) @(negedge clk);
-      send(3, REQ_READ_SHARED, line);
+      // The request spends a cycle in the admission register, so it is
+      // sent from the cycle of the scrub end on.
+      fork
+        begin
+          scr_trk_done_valid = 1'b1;
+          scr_trk_done_idx   = trk_t'(scrub_idx);
+          @(negedge clk);
+          scr_trk_done_valid = 1'b0;
+        end
+        begin
+          repeat (offset) @(negedge clk);
+          send(3, REQ_READ_SHARED, line);
+        end
+      join
       wait_idle("retire of a scrub lock");
       if (!lookup_count.exists(line)) begin
         fail($sformatf("offset %0d: request parked on a scrub lock never ran", offset));
@@ -1702,6 +1725,19 @@ module tb_cghn_tracker_env
     end
   endtask
 
+  // Reset the tracker and drop what the models hold for it
+  task automatic enter_reset();
+    rst_n = 1'b0;
+    events.delete();
+    held_snoops.delete();
+    foreach (req_queue[c]) req_queue[c].delete();
+    line_order.delete();
+    foreach (expect_valid[i]) expect_valid[i] = 1'b0;
+    op_pending = 1'b0;
+    handover_q = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
   task automatic case_retire_reset();
     line_t line;
 
@@ -1715,15 +1751,7 @@ module tb_cghn_tracker_env
       ack_silent[0] = 1'b0;
       schedule(EV_ACK, 1, live_index(line), 0, 0);
       repeat (offset) @(negedge clk);
-      rst_n = 1'b0;
-      events.delete();
-      held_snoops.delete();
-      foreach (req_queue[c]) req_queue[c].delete();
-      line_order.delete();
-      foreach (expect_valid[i]) expect_valid[i] = 1'b0;
-      op_pending = 1'b0;
-      handover_q = 1'b0;
-      repeat (2) @(negedge clk);
+      enter_reset();
       if (tb_cghn_tracker.dut.retire_valid_q || !tracker_idle()) begin
         fail("tracker not idle in reset");
       end
@@ -1732,6 +1760,134 @@ module tb_cghn_tracker_env
       wait_idle("request after reset");
       if (lookup_count[line] != 2) begin
         fail($sformatf("offset %0d: request after reset did not look up", offset));
+      end
+    end
+  endtask
+
+  // Wait until a request of the cluster is in the admission register
+  task automatic wait_staged(int cluster, string name);
+    int waited;
+    waited = 0;
+    while (!(tb_cghn_tracker.dut.u_admit.stage_valid_q
+             && (tb_cghn_tracker.dut.u_admit.stage_cluster_q == cl_t'(cluster)))
+           && (waited < 50)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 50) begin
+      fail($sformatf("%s: no request of cluster %0d in the admission register", name, cluster));
+    end
+  endtask
+
+  task automatic case_stage_same_line();
+    line_t line;
+    int    first;
+    int    second;
+
+    // Two clusters' heads on one line in one cycle. The second is chosen in
+    // the admit cycle of the first, sees its entry and links behind it.
+    for (int round = 0; round < 4; round++) begin
+      line   = make_line(190 + round, 1900 + round);
+      first  = round % N_CLUSTERS;
+      second = (round + 1) % N_CLUSTERS;
+      send(first, (round % 2 == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE, line);
+      send(second, REQ_READ_UNIQUE, line);
+      wait_idle("two heads on one line");
+      if (!admit_cycles.exists(line) || (admit_cycles[line].size() != 2)) begin
+        fail($sformatf("round %0d: two heads on one line not admitted twice", round));
+      end else if (admit_cycles[line][1] != admit_cycles[line][0] + 1) begin
+        fail($sformatf(
+             "round %0d: second head admitted %0d cycles after the first",
+             round,
+             admit_cycles[line][1] - admit_cycles[line][0]
+             ));
+      end
+      if (!admit_chain_count.exists(line) || (admit_chain_count[line] != 1)) begin
+        fail($sformatf("round %0d: second head did not link behind the first", round));
+      end
+      if (lookup_count[line] != 2) begin
+        fail($sformatf("round %0d: %0d lookups, expected 2", round, lookup_count[line]));
+      end
+    end
+  endtask
+
+  task automatic case_stage_fence();
+    line_t line;
+    line_t other;
+    int    responses;
+
+    // The requester loses coh_ack while its request waits in the admission
+    // register for a busy bank. The request is dropped like those in its
+    // FIFO, a waiting request of another cluster is admitted, and the
+    // cluster's next session starts clean.
+    for (int offset = 0; offset < 3; offset++) begin
+      line = make_line(200 + offset, 2000 + offset);
+      other = make_line(204 + offset, 2004 + offset);
+      responses = response_count;
+      sf_trk_bank_ready = '0;
+      send(2, REQ_READ_UNIQUE, line);
+      wait_staged(2, "fence in the stage");
+      send(3, REQ_READ_SHARED, other);
+      repeat (offset + 1) @(negedge clk);
+      if (tb_cghn_tracker.dut.trk_fen_busy[2] != 1'b1) begin
+        fail("request in the admission register not counted as live");
+      end
+      fen_all_active[2] = 1'b0;
+      fen_all_fenced[2] = 1'b1;
+      @(negedge clk);
+      if (tb_cghn_tracker.dut.u_admit.stage_valid_q
+          && (tb_cghn_tracker.dut.u_admit.stage_cluster_q == cl_t'(2))) begin
+        fail("request of an inactive cluster kept in the admission register");
+      end
+      sf_trk_bank_ready = '1;
+      wait_idle("fence in the stage");
+      if (lookup_count.exists(line)) begin
+        fail($sformatf("offset %0d: request of a fenced cluster was admitted", offset));
+      end
+      if (!lookup_count.exists(other)) begin
+        fail($sformatf("offset %0d: request behind a dropped one never ran", offset));
+      end
+      if (response_count != responses + 1) begin
+        fail($sformatf("offset %0d: %0d responses, expected 1", offset, response_count - responses
+             ));
+      end
+      void'(line_order[line].pop_front());
+      fen_all_fenced[2] = 1'b0;
+      fen_all_active[2] = 1'b1;
+      send(2, REQ_READ_UNIQUE, line);
+      wait_idle("request after the fence");
+      if (lookup_count[line] != 1) begin
+        fail($sformatf("offset %0d: request of the next session did not look up", offset));
+      end
+    end
+  endtask
+
+  task automatic case_stage_reset();
+    line_t line;
+
+    // Reset while a request waits in the admission register, then a request
+    // in the first cycles after reset
+    for (int offset = 0; offset < 3; offset++) begin
+      line = make_line(210 + offset, 2100 + offset);
+      sf_trk_bank_ready = '0;
+      send(1, REQ_READ_SHARED, line);
+      wait_staged(1, "reset in the stage");
+      send(4, REQ_READ_SHARED, make_line(214 + offset, 2104 + offset));
+      repeat (offset) @(negedge clk);
+      enter_reset();
+      if (tb_cghn_tracker.dut.u_admit.stage_valid_q || !tracker_idle()) begin
+        fail("admission register not cleared in reset");
+      end
+      sf_trk_bank_ready = '1;
+      rst_n = 1'b1;
+      send(0, REQ_READ_UNIQUE, line);
+      wait_idle("request after a reset in the stage");
+      if (lookup_count.exists(make_line(214 + offset, 2104 + offset))) begin
+        fail($sformatf("offset %0d: request from before reset was admitted", offset));
+      end
+      if (lookup_count[line] != 1) begin
+        fail($sformatf("offset %0d: %0d lookups after reset, expected 1", offset, lookup_count[line]
+             ));
       end
     end
   endtask
@@ -1805,6 +1961,9 @@ module tb_cghn_tracker_env
     case_retire_retry();
     case_retire_handover();
     case_retire_reset();
+    case_stage_same_line();
+    case_stage_fence();
+    case_stage_reset();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_tracker: %0d errors", errors);
