@@ -432,6 +432,50 @@ AXI R and AXI W              0.43 beats per cycle    1 beat per cycle each
 tracker entries              about 22                56
 ===========================  ======================  ======================
 
+8.1 DAT output stage
+--------------------
+
+Each cluster's data queue reads its head line from the data buffer one beat
+a cycle and sends each beat from the cluster's DAT output register in the
+cycle after the read. A read made while the cluster's DAT credit count is
+nonzero takes a credit at the grant. A read made with no credit is unpaid.
+If a credit has arrived by the data cycle, the unpaid beat takes it then and
+leaves as usual. Otherwise the beat is held in the output register, and the
+queue makes no further read until the beat has left. A held beat takes a
+credit in the first cycle in which the count is nonzero and is sent in the
+cycle after, so a held beat leaves two cycles after its credit pulse.
+
+The data buffer grants at most two reads a cycle, one in each beat bank, so
+beats that are read only once credits are back reach at most two clusters a
+cycle. Held beats have already been read, and clusters whose credits return
+in the same cycle therefore all receive a beat in one cycle. A credit pulse
+also reaches a held beat one cycle sooner than a read that must still be
+granted a bank.
+
+A held beat counts as a downstream-credit wait of its cluster for the
+timeout. If the cluster leaves coherency or is fenced, the held beat is
+discarded. The tracker is told that a response has left (``rsp_trk_sent``)
+when the last beat of its line is sent or discarded, so an entry is never
+retired while its last beat is still held.
+
+The output register already holds each flit for its send cycle, so the stage
+adds no data flops. It adds two flops per cluster (the unpaid read and the
+held beat) and the credit and valid terms. A separate holding register
+beside the output register would instead cost 272 flops per cluster (1,632 at
+the default build) and one more mux level in front of the output. The
+response return was synthesized alone at the default build, at the 3.0 ns
+clock with the block's port constraints and before placement, with and
+without the stage. The results are given below.
+
+=========================  ==============  ==============
+Item                       Without stage   With stage
+=========================  ==============  ==============
+cells                      11,662          11,743
+registers                  3,090           3,102
+area                       1,686.3 um2     1,696.9 um2
+worst setup slack          1,440 ps        1,411 ps
+=========================  ==============  ==============
+
 9 Physical plan
 ===============
 

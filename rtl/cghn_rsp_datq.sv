@@ -64,6 +64,14 @@ module cghn_rsp_datq
   beat_header_t               header_s1;
   dat_flit_t                  flit_s1;
   logic                       credit_avail;
+  logic                       credit_take;
+  logic                       unpaid_s1;
+  logic                       hold_s1;
+  logic                       release_s1;
+  logic                       done_s1;
+  logic                       send_s1;
+  logic                       pay_s1;
+  logic                       held_q;
   // Occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *)logic         [COUNT_W-1:0] count;
@@ -92,9 +100,11 @@ module cghn_rsp_datq
   // Buffer reads
   // ==========================================================================
 
-  // One beat is read per credit. The credit is taken when the read is
-  // granted, and the flit leaves with the data a cycle later.
-  assign rsp_dbuf_rd_valid = head_valid && fen_rsp_active && credit_avail;
+  // A beat is read whether or not a credit is held. A read with a credit
+  // takes it at the grant and its flit leaves with the data a cycle later. A
+  // read without one is unpaid, and its beat waits in the output register
+  // until a credit comes, so no further read is made until it has left.
+  assign rsp_dbuf_rd_valid = head_valid && fen_rsp_active && !held_q && !unpaid_s1;
   assign rsp_dbuf_rd = '{trk_idx: head.trk_idx, beat: beat_q};
   assign read_s0 = rsp_dbuf_rd_valid && dbuf_rsp_rd_ready;
   assign drop_s0 = head_valid && !fen_rsp_active;
@@ -107,6 +117,14 @@ module cghn_rsp_datq
       beat_q <= '0;
     end else if (read_s0) begin
       beat_q <= beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpaid_s1 <= 1'b0;
+    end else begin
+      unpaid_s1 <= read_s0 && !credit_avail;
     end
   end
 
@@ -124,8 +142,28 @@ module cghn_rsp_datq
   end
 
   // ==========================================================================
-  // Flit
+  // Output stage
   // ==========================================================================
+
+  // An unpaid beat is held if no credit has come by its data cycle. A held
+  // beat leaves once a credit is there, and is discarded if its cluster
+  // leaves coherency.
+  assign hold_s1 = dbuf_rsp_rd_data_valid && unpaid_s1 && !credit_avail && fen_rsp_active;
+  assign release_s1 = held_q && (credit_avail || !fen_rsp_active);
+  assign done_s1 = (dbuf_rsp_rd_data_valid && !hold_s1) || release_s1;
+  assign pay_s1 = fen_rsp_active && credit_avail && ((dbuf_rsp_rd_data_valid && unpaid_s1) || held_q);
+  assign send_s1 = (dbuf_rsp_rd_data_valid && !unpaid_s1) || pay_s1;
+  assign credit_take = (read_s0 && credit_avail) || pay_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (hold_s1) begin
+      held_q <= 1'b1;
+    end else if (release_s1) begin
+      held_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     flit_s1 = '{
@@ -144,10 +182,12 @@ module cghn_rsp_datq
     if (!rst_n) begin
       hn_cl_dat_valid <= 1'b0;
     end else begin
-      hn_cl_dat_valid <= dbuf_rsp_rd_data_valid && fen_rsp_ack_next;
+      hn_cl_dat_valid <= send_s1 && fen_rsp_ack_next;
     end
   end
 
+  // The output register is the holding stage. No beat arrives while one is
+  // held, because no read is made then.
   always_ff @(posedge clk) begin
     if (dbuf_rsp_rd_data_valid) begin
       hn_cl_dat_flit <= flit_s1;
@@ -164,21 +204,21 @@ module cghn_rsp_datq
       rsp_drop_valid     <= 1'b0;
       rsp_ing_free_valid <= 1'b0;
     end else begin
-      rsp_sent_valid <= dbuf_rsp_rd_data_valid && header_s1.last;
+      rsp_sent_valid <= done_s1 && header_s1.last;
       rsp_drop_valid <= drop_s0;
-      rsp_ing_free_valid <= (dbuf_rsp_rd_data_valid && header_s1.last && header_s1.final_resp)
+      rsp_ing_free_valid <= (done_s1 && header_s1.last && header_s1.final_resp)
                           || (drop_s0 && head.final_resp);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dbuf_rsp_rd_data_valid && header_s1.last) begin
+    if (done_s1 && header_s1.last) begin
       rsp_sent_idx <= header_s1.trk_idx;
     end
     if (drop_s0) begin
       rsp_drop_idx <= head.trk_idx;
     end
-    if (dbuf_rsp_rd_data_valid && header_s1.last) begin
+    if (done_s1 && header_s1.last) begin
       rsp_ing_free_txn <= header_s1.txn_id;
     end else if (drop_s0) begin
       rsp_ing_free_txn <= head.txn_id;
@@ -196,14 +236,14 @@ module cghn_rsp_datq
       .rst_n        (rst_n),
       .credit_clear (!fen_rsp_active || fen_rsp_join),
       .credit_return(cl_hn_dat_credit),
-      .credit_take  (read_s0),
+      .credit_take  (credit_take),
       .credit_avail (credit_avail)
   );
 
   cghn_rsp_age u_age (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rsp_wait    (head_valid && fen_rsp_active && !credit_avail),
+      .rsp_wait    ((head_valid || held_q) && fen_rsp_active && !credit_avail),
       .fen_all_tick(fen_all_tick),
       .rsp_timeout (rsp_fen_timeout)
   );

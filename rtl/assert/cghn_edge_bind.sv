@@ -85,3 +85,18 @@ bind cghn_regs cghn_regs_chk u_cghn_regs_chk (
     .reg_fen_unfence_cluster(reg_fen_unfence_cluster),
     .hn_soc_irq             (hn_soc_irq)
 );
+
+bind cghn_rsp_datq cghn_rsp_datq_chk u_cghn_rsp_datq_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rsp_dbuf_rd_valid     (rsp_dbuf_rd_valid),
+    .dbuf_rsp_rd_data_valid(dbuf_rsp_rd_data_valid),
+    .unpaid_s1             (unpaid_s1),
+    .held_q                (held_q),
+    .credit_avail          (credit_avail),
+    .credit_take           (credit_take),
+    .fen_rsp_active        (fen_rsp_active),
+    .fen_rsp_ack_next      (fen_rsp_ack_next),
+    .hn_cl_dat_valid       (hn_cl_dat_valid),
+    .hn_cl_dat_flit        (hn_cl_dat_flit)
+);

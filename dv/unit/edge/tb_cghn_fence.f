@@ -37,6 +37,7 @@ rtl/assert/cghn_ram_1r1w_chk.sv
 rtl/assert/cghn_prim_bind.sv
 rtl/assert/cghn_ingress_chk.sv
 rtl/assert/cghn_rsp_chk.sv
+rtl/assert/cghn_rsp_datq_chk.sv
 rtl/assert/cghn_fence_chk.sv
 rtl/assert/cghn_regs_chk.sv
 rtl/assert/cghn_edge_bind.sv
