@@ -1572,6 +1572,7 @@
   `include "cghn_tests_faults.svh"
   `include "cghn_tests_stale.svh"
   `include "cghn_tests_contain.svh"
+  `include "cghn_tests_pres.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1623,6 +1624,7 @@
       "snoop_wait":                    test_snoop_wait();
       "lost_table_full":               test_lost_table_full();
       "lost_readout":                  test_lost_readout();
+      "dat_credit_release":            test_dat_credit_release();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
