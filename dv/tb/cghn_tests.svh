@@ -1574,6 +1574,7 @@
   `include "cghn_tests_contain.svh"
   `include "cghn_tests_verc.svh"
   `include "cghn_tests_known.svh"
+  `include "cghn_tests_pres.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1637,6 +1638,7 @@
       "fence_flits_rejoin":            test_fence_flits_rejoin();
       "snoop_wait_ports":              test_snoop_wait_ports();
       "leave_snoop_pending":           test_leave_snoop_pending();
+      "dat_credit_release":            test_dat_credit_release();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
