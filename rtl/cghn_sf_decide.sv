@@ -409,6 +409,7 @@ module cghn_sf_decide
       .update_holders  (select_holders),
       .update_poisoned (select_poisoned),
       .update_change   (decide_op_d.update),
+      .update_fenced   (fen_all_fenced),
       .update_new_entry(update_new_entry)
   );
 

@@ -9,12 +9,14 @@ module cghn_sf_update
     input  cl_vec_t    update_holders,
     input  logic       update_poisoned,
     input  sf_update_t update_change,
+    input  cl_vec_t    update_fenced,
     output sf_entry_t  update_new_entry
 );
 
   sf_entry_t changed;
   sf_entry_t poisoned_entry;
   sf_entry_t normalized;
+  logic      owner_fenced;
 
   // Clear, then state and owner, then add
   always_comb begin
@@ -38,9 +40,15 @@ module cghn_sf_update
     poisoned_entry.presence = changed.presence & ~cl_onehot(changed.owner);
   end
 
+  // An update built before its owner was fenced reaches the entry after the
+  // fence. The fence took the owner's line, so the entry stays owned with the
+  // owner bit clear, as the fence walk leaves it, and is not normalized away.
+  assign owner_fenced = (changed.state inside {SF_UQ, SF_OW}) && update_fenced[changed.owner]
+      && !update_change.clear[changed.owner];
+
   cghn_sf_norm u_norm (
       .norm_entry_in (changed),
-      .norm_exempt   (update_poisoned && !update_change.set_state),
+      .norm_exempt   ((update_poisoned && !update_change.set_state) || owner_fenced),
       .norm_entry_out(normalized)
   );
 
