@@ -1615,6 +1615,7 @@
       "fault_fatal",
       "fault_dup_full_load",
       "fault_mix":                     test_faults(name);
+      "case_fence_owner_update":       test_case_fence_owner_update();
       "stale_bits_short":              test_stale_bits_short();
       "memory_errors":                 test_memory_errors();
       "memory_error_line":             test_memory_error_line();

@@ -411,3 +411,105 @@
     end
     pass();
   endtask
+
+  // ==========================================================================
+  // Fence across an owner update
+  // ==========================================================================
+
+  localparam int OWNER_UPDATE_ATTEMPTS = 3;
+  localparam int OWNER_UPDATE_LINES    = 64;
+  localparam int OWNER_UPDATE_LEAD     = 150;
+  localparam int OWNER_UPDATE_NEAR     = 16;
+
+  // The recorded owner of each line has dropped it silently, so a ReadShared
+  // of the line is granted UC and its owner update leaves the tracker after
+  // CompAck. The requester misses a snoop of another line and is fenced
+  // while it reads such lines back to back, so some update reaches the snoop
+  // filter after the fence. Every line whose CompAck went out before the
+  // fence was held by the fenced cluster and must answer error 8.
+  task automatic test_case_fence_owner_update();
+    line_key_t lines[$];
+    line_key_t other;
+    int        tickets[$];
+    int        owner;
+    int        reader;
+    int        fenced;
+    int        ticket;
+    int        near;
+    int        state;
+    longint    snoop_start;
+    longint    fence_at;
+    result_t   result;
+
+    need_clusters(2);
+    fenced = last_cluster();
+    owner  = survivor(0);
+    reader = survivor(1);
+    make_pool(1, 4);
+    reg_write(REG_TIMEOUT, 32'd256);
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 4;
+    cl[owner].cache_lines  = OWNER_UPDATE_LINES + 8;
+    cl[fenced].cache_lines = OWNER_UPDATE_LINES + 8;
+    join_clusters(CL_ALL);
+    near = 0;
+
+    for (int attempt = 0; attempt < OWNER_UPDATE_ATTEMPTS; attempt++) begin
+      lines.delete();
+      tickets.delete();
+      for (int i = 0; i < OWNER_UPDATE_LINES; i++) lines.push_back(line_at(24 + i, 1 + attempt));
+      other = line_at(8, 1 + attempt);
+
+      // Stale owners, and a line of the requester that it will not give up
+      foreach (lines[i]) begin
+        do_request(owner, REQ_READ_UNIQUE, lines[i], END_DATA, GRANT_UC);
+        cl[owner].drop(lines[i]);
+      end
+      do_request(fenced, REQ_READ_UNIQUE, other, END_DATA, GRANT_UC);
+      cl[fenced].missing_snoop_pct = 100;
+      void'(cl[reader].read_shared(other));
+      snoop_start = cycle;
+
+      // Reads back to back until the fence
+      cycles(OWNER_UPDATE_LEAD + attempt);
+      foreach (lines[i]) begin
+        if (cl[fenced].fences != attempt) break;
+        while (cl[fenced].req_q.size() > 1 && cl[fenced].fences == attempt) cycles(1);
+        if (cl[fenced].fences != attempt) break;
+        tickets.push_back(cl[fenced].read_shared(lines[i]));
+        cycles(1);
+      end
+      while (cl[fenced].fences == attempt) begin
+        cycles(1);
+        if (cycle - snoop_start > 4096) fail("requester not fenced after its missed snoop");
+      end
+      fence_at = cl[fenced].fence_cycle;
+      cl[fenced].missing_snoop_pct = 0;
+      wait_walk_done();
+      wait_idle(all_but(fenced));
+
+      // A line granted and acknowledged before the fence is poisoned
+      foreach (tickets[i]) begin
+        result = cl[fenced].results[tickets[i]];
+        if (result.kind != END_DATA || result.ended >= fence_at) continue;
+        if (fence_at - result.ended <= OWNER_UPDATE_NEAR) near++;
+        ticket = cl[reader].read_shared(lines[i]);
+        wait_done(reader, ticket);
+        expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_POISON);
+      end
+
+      // Software unfences the requester, which joins again
+      do begin
+        reg_write(REG_UNFENCE, 32'(fenced));
+        read_coh_state(fenced, state);
+        if (state != COH_FIELD_IDLE) cycles(64);
+        if (cycle - snoop_start > 100000) fail("requester not unfenced");
+      end while (state != COH_FIELD_IDLE);
+      join_clusters(1 << fenced);
+    end
+
+    if (near == 0) fail("no CompAck went out just before a fence");
+    $display("OWNER_UPDATE near %0d", near);
+    wait_quiet();
+    pass();
+  endtask
