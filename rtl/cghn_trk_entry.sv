@@ -403,7 +403,10 @@ module cghn_trk_entry
       entry_d.owner         = sf_trk_backinv.owner;
       entry_d.owner_present = sf_trk_backinv.holders[sf_trk_backinv.owner];
       entry_d.snp_op        = SNP_CLEAN_INVALID;
-      entry_d.targets       = sf_trk_backinv.holders & ~fen_all_fenced;
+      // The holders were masked when the victim was chosen. A holder fenced
+      // since stays a target, so the snoop engine completes it as timed out
+      // and an owner lost to that fence poisons the victim in its way.
+      entry_d.targets       = sf_trk_backinv.holders;
       entry_d.data_source   = sf_trk_backinv.owner;
       entry_d.resp          = RESP_NONE;
       if (sf_trk_backinv.state inside {SF_UQ, SF_OW}) begin
