@@ -1616,6 +1616,7 @@
       "fault_dup_full_load",
       "fault_mix":                     test_faults(name);
       "case_fence_owner_update":       test_case_fence_owner_update();
+      "case_fence_victim_owner":       test_case_fence_victim_owner();
       "stale_bits_short":              test_stale_bits_short();
       "memory_errors":                 test_memory_errors();
       "memory_error_line":             test_memory_error_line();

@@ -513,3 +513,106 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Fence as a victim is chosen
+  // ==========================================================================
+
+  localparam int VICTIM_FENCE_ATTEMPTS = 6;
+  localparam int VICTIM_FENCE_SETS     = 32;
+  localparam int VICTIM_FENCE_LEAD     = 190;
+  localparam int VICTIM_FENCE_BATCH    = 8;
+
+  // The fenced cluster holds every way of a run of sets E. Its data for a
+  // snoop of another line never comes, and the other clusters miss in those
+  // sets back to back until the fence, so each miss back-invalidates one of
+  // its lines. A victim chosen just before the fence must still leave its
+  // line poisoned, so every line the cluster held at the fence answers
+  // error 8 afterwards, as the reference model requires.
+  task automatic test_case_fence_victim_owner();
+    line_key_t owned[$];
+    line_key_t misses[$];
+    line_key_t other;
+    int        tickets[$];
+    int        readers[$];
+    int        fenced;
+    int        reader;
+    int        state;
+    int        first_set;
+    longint    snoop_start;
+
+    need_clusters(2);
+    fenced = last_cluster();
+    for (int c = 0; c < N_CLUSTERS; c++) if (c != fenced) readers.push_back(c);
+    make_pool(1, 4);
+    reg_write(REG_TIMEOUT, 32'd256);
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 4;
+    cl[fenced].cache_lines = VICTIM_FENCE_SETS * SF_WAYS + 8;
+    foreach (readers[i]) cl[readers[i]].cache_lines = VICTIM_FENCE_SETS + 8;
+    join_clusters(CL_ALL);
+
+    for (int attempt = 0; attempt < VICTIM_FENCE_ATTEMPTS; attempt++) begin
+      owned.delete();
+      misses.delete();
+      tickets.delete();
+      first_set = 16 + attempt * VICTIM_FENCE_SETS;
+      for (int s = 0; s < VICTIM_FENCE_SETS; s++) begin
+        for (int way = 0; way < SF_WAYS; way++) owned.push_back(line_at(first_set + s, way));
+        misses.push_back(line_at(first_set + s, SF_WAYS + 1));
+      end
+      other = line_at(8 + attempt, 1);
+
+      // Every way of the sets held E, and one line held M
+      foreach (owned[i]) begin
+        while (cl[fenced].txns.size() >= VICTIM_FENCE_BATCH) cycles(1);
+        tickets.push_back(cl[fenced].read_unique(owned[i], 1'b0));
+      end
+      foreach (tickets[i]) begin
+        wait_done(fenced, tickets[i]);
+        expect_result(fenced, tickets[i], END_DATA, GRANT_UC);
+      end
+      tickets.delete();
+      do_request(fenced, REQ_READ_UNIQUE, other, END_DATA, GRANT_UC, 1'b1);
+      cl[fenced].missing_data_pct = 100;
+      void'(cl[readers[0]].read_shared(other));
+      snoop_start = cycle;
+
+      // Misses back to back until the fence
+      cycles(VICTIM_FENCE_LEAD + attempt);
+      foreach (misses[i]) begin
+        reader = readers[i % readers.size()];
+        while (cl[reader].req_q.size() > 1 && cl[fenced].fences == attempt) cycles(1);
+        if (cl[fenced].fences != attempt) break;
+        void'(cl[reader].read_shared(misses[i]));
+        cycles(1);
+      end
+      while (cl[fenced].fences == attempt) begin
+        cycles(1);
+        if (cycle - snoop_start > 4096) fail("owner not fenced after its missing snoop data");
+      end
+      cl[fenced].missing_data_pct = 0;
+      wait_walk_done();
+      foreach (readers[i]) wait_idle(1 << readers[i]);
+
+      // The reference model checks every outcome
+      foreach (owned[i]) begin
+        reader = readers[i % readers.size()];
+        while (cl[reader].txns.size() >= VICTIM_FENCE_BATCH) cycles(1);
+        tickets.push_back(cl[reader].read_shared(owned[i]));
+      end
+      foreach (tickets[i]) wait_done(readers[i % readers.size()], tickets[i]);
+
+      // Software unfences the owner, which joins again
+      do begin
+        reg_write(REG_UNFENCE, 32'(fenced));
+        read_coh_state(fenced, state);
+        if (state != COH_FIELD_IDLE) cycles(64);
+        if (cycle - snoop_start > 100000) fail("owner not unfenced");
+      end while (state != COH_FIELD_IDLE);
+      join_clusters(1 << fenced);
+    end
+
+    wait_quiet();
+    pass();
+  endtask
