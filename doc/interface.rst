@@ -621,7 +621,11 @@ Fencing cluster F does the following:
 - It sets F's fence bit, drops F's ``coh_ack``, logs a syndrome entry and
   raises the fence interrupt status.
 - Every flit from F is discarded, and nothing is sent to F. F's credits
-  stop.
+  stop. Flits that F sent before the fence and that are still in the
+  ingress buffers are discarded too. Write data counts as arrived only once
+  both beats are in the data buffer, so the data of a write-back that F sent
+  in the last cycles before the fence can be lost, and its line is then
+  poisoned as below.
 - Every outstanding snoop to F completes as a miss with no data. A
   transaction that needed F's dirty data answers its requester with error 8.
 - F's own transactions keep their tracker entries until every memory and
@@ -635,7 +639,9 @@ Fencing cluster F does the following:
   but sent no CompAck may have written the line, so its line is poisoned
   too.
 - F's presence bits are masked in every later lookup, and a line that F owned
-  is treated as poisoned.
+  is treated as poisoned. This holds also where the snoop filter change that
+  made F the owner, or that chose F's line as a victim, is applied after the
+  fence.
 - A background walk clears F's bits in every set and leaves F's owned lines
   poisoned.
 
@@ -783,6 +789,13 @@ one line or one resource, or states that the order is free.
      - A fence before the move's lookup can make more ways poisoned and
        movable, and one after it finds the line already in the table. Either
        order is correct.
+   * - A fence and write-back data in flight from the fenced cluster
+     - The line is written if both beats reached the data buffer before the
+       fence, and is otherwise poisoned. Either outcome is correct.
+   * - A fence and a unique grant (UC or UD) to the fenced cluster
+     - The line is poisoned if the grant reached the cluster, whether or not
+       its CompAck arrived before the fence. A grant still inside the home at
+       the fence may be dropped, and the line is then not poisoned.
    * - MakeInvalid and a ``LOST_CLEAR`` of one lost line
      - Whichever comes first removes the line, and the other changes nothing.
    * - ``LOST_CLEAR`` and a request for the same line
