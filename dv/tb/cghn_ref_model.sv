@@ -377,6 +377,11 @@ package cghn_ref_pkg;
       end
     endfunction
 
+    // The line may be poisoned, in the snoop filter or the lost-line table
+    function bit poison_possible(line_key_t line);
+      return poison_dirty.exists(line) || poison_after.exists(line) || poison_may.exists(line);
+    endfunction
+
     function void clear_poison(line_key_t line);
       poison_dirty.delete(line);
       poison_after.delete(line);

@@ -514,7 +514,7 @@ module tb_cghn_top;
   task automatic pass();
     if (presence_on) begin
       cycles(PRESENCE_QUIET + 8);
-      check_presence();
+      settle_presence();
     end
     rm.check_all();
     rm.check_memory_final();
@@ -536,7 +536,48 @@ module tb_cghn_top;
   // that holds it E, M or O is its owner. A set is checked only when no
   // request, snoop or answer of any of its lines has been seen for a while,
   // because the snoop filter is written some cycles after the ports see an
-  // event, and an SC victim loses its entry before its snoops go out.
+  // event.
+  //
+  // Two entries leave the snoop filter before their holders are snooped: an
+  // SC victim, and a poisoned entry moved into the lost-line table, whose
+  // remaining sharers then get SnpCleanInvalid. A scrub probe can make the
+  // move with nothing seen on the ports first. A cluster may therefore hold a
+  // line in S with no entry, as a gap that the SnpCleanInvalid closes. A gap
+  // that is still open GAP_LIMIT cycles after it was first seen fails, as
+  // does a missing entry of an owner, which keeps its way until it answers.
+  // GAP_LIMIT is the bound within which a silent cluster is fenced, and a
+  // fenced cluster is not checked.
+  localparam int GAP_LIMIT = 4096;
+
+  longint presence_gap[longint];
+
+  function automatic longint gap_key(int cluster, line_key_t line);
+    return (longint'(cluster) << 32) | longint'(line);
+  endfunction
+
+  function automatic void presence_missing(int cluster, line_key_t line, cl_state_e state);
+    longint key;
+    string  cause;
+    key = gap_key(cluster, line);
+    cause = rm.poison_possible(line) ? "its move into the lost-line table" :
+        "its back-invalidation as an SC victim";
+    if (state != CL_S) begin
+      fail($sformatf("cluster %0d holds line %h %s and the snoop filter has no entry", cluster,
+                     line, state_name(state)));
+      return;
+    end
+    if (!presence_gap.exists(key)) begin
+      $display("[%0d] cluster %0d holds line %h S with no snoop filter entry, until %s", cycle,
+               cluster, line, cause);
+      presence_gap[key] = cycle;
+      return;
+    end
+    if (cycle - presence_gap[key] > GAP_LIMIT) begin
+      fail($sformatf({"cluster %0d holds line %h S with no snoop filter entry since cycle %0d, ",
+                      "and the SnpCleanInvalid of %s has not come"}, cluster, line,
+                     presence_gap[key], cause));
+    end
+  endfunction
 
   function automatic bit set_quiet(int set);
     if (cycle - rm.last_touch(set) <= PRESENCE_QUIET) return 1'b0;
@@ -548,12 +589,15 @@ module tb_cghn_top;
     return 1'b1;
   endfunction
 
-  function automatic void check_line_presence(int cluster, line_key_t line, cl_state_e state);
+  // Once traffic has stopped, an open gap is checked even in a set that scrub
+  // queries keep busy.
+  function automatic void check_line_presence(int cluster, line_key_t line, cl_state_e state,
+                                              bit settle = 1'b0);
     sf_set_t entries;
     int      set;
     int      found;
     set = rm.set_of(line);
-    if (!set_quiet(set)) return;
+    if (!set_quiet(set) && !(settle && presence_gap.exists(gap_key(cluster, line)))) return;
     entries = sf_set_t'(sf_image[set][ENTRY_RAM_WIDTH-1:0]);
     found = -1;
     for (int way = 0; way < SF_WAYS; way++) begin
@@ -565,10 +609,10 @@ module tb_cghn_top;
     end
     presence_checks++;
     if (found < 0) begin
-      fail($sformatf("cluster %0d holds line %h %s and the snoop filter has no entry", cluster, line,
-                     state_name(state)));
+      presence_missing(cluster, line, state);
       return;
     end
+    presence_gap.delete(gap_key(cluster, line));
     if (!entries[found].presence[cluster]) begin
       fail($sformatf("cluster %0d holds line %h %s and its presence bit is clear (entry %s %b owner %0d)",
                      cluster, line, state_name(state), entries[found].state.name(),
@@ -584,17 +628,45 @@ module tb_cghn_top;
     end
   endfunction
 
-  task automatic check_presence();
+  task automatic check_presence(bit settle = 1'b0);
+    longint ended[$];
     sf_image_take = 1'b1;
     @(negedge clk);
     #1;
     sf_image_take = 1'b0;
+
+    // Gaps whose holder has let the line go, or taken it again since
+    foreach (presence_gap[key]) begin
+      int        cluster;
+      line_key_t line;
+      cluster = int'(key >> 32);
+      line    = line_key_t'(key);
+      if (cl[cluster].link != LINK_ON || rm.hold_of(cluster, line) == CL_I ||
+          rm.hold_since[line][cluster] > presence_gap[key]) begin
+        ended.push_back(key);
+      end
+    end
+    foreach (ended[i]) presence_gap.delete(ended[i]);
+
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (cl[c].link != LINK_ON) continue;
-      foreach (cl[c].cache_state[line]) check_line_presence(c, line, cl[c].state_of(line));
+      foreach (cl[c].cache_state[line]) check_line_presence(c, line, cl[c].state_of(line), settle);
       foreach (cl[c].wbb_state[line]) begin
-        if (cl[c].wbb_state[line] != CL_I) check_line_presence(c, line, cl[c].wbb_state[line]);
+        if (cl[c].wbb_state[line] != CL_I) begin
+          check_line_presence(c, line, cl[c].wbb_state[line], settle);
+        end
       end
+    end
+  endtask
+
+  // At the end of a test every gap must close within GAP_LIMIT
+  task automatic settle_presence();
+    longint start;
+    start = cycle;
+    check_presence(1'b1);
+    while (presence_gap.size() != 0 && cycle - start <= GAP_LIMIT + PRESENCE_QUIET) begin
+      cycles(PRESENCE_QUIET);
+      check_presence(1'b1);
     end
   endtask
 
