@@ -210,6 +210,10 @@ package cghn_cluster_pkg;
     // Lines whose snoop data was held back, dirty or clean
     bit          withheld[line_key_t];
 
+    // Lines and cycles of dirty WDAT beats sent lately
+    line_key_t   dirty_sent_line [$];
+    longint      dirty_sent_cycle[$];
+
     // First fault that leaves the home waiting, and first wait it owes
     longint      fatal_since = -1;
     longint      owed_since = -1;
@@ -1421,6 +1425,17 @@ package cghn_cluster_pkg;
       rm.cluster_fenced(id);
       foreach (withheld[line]) rm.withheld_lost(line, withheld[line]);
 
+      // Dirty data sent just before the fence may still be discarded in the
+      // ingress, and then the line is poisoned as if the data never came
+      foreach (dirty_sent_line[i]) begin
+        if (dirty_sent_cycle[i] >= cycle - FENCE_DISCARD) begin
+          rm.mark_lost(dirty_sent_line[i]);
+          rm.poison_maybe(dirty_sent_line[i]);
+        end
+      end
+      dirty_sent_line.delete();
+      dirty_sent_cycle.delete();
+
       // The home may count a unique grant that it could not deliver as
       // given, and then poisons the line
       foreach (txns[i]) begin
@@ -1462,6 +1477,8 @@ package cghn_cluster_pkg;
       abandon();
       late_q.delete();
       withheld.delete();
+      dirty_sent_line.delete();
+      dirty_sent_cycle.delete();
       if (coh_req && keep_req_in_reset) begin
         link = LINK_STALE;
       end else begin
@@ -1638,6 +1655,14 @@ package cghn_cluster_pkg;
         if (wdat_q[0].wb_last) rm.trk_release(wdat_q[0].flit.trk_idx);
         rm.touch(wdat_q[0].line);
         expect_wdat_synd(wdat_q[0]);
+        if (wdat_q[0].flit.state == WDAT_DIRTY) begin
+          while (dirty_sent_cycle.size() != 0 && dirty_sent_cycle[0] < cycle - FENCE_DISCARD) begin
+            void'(dirty_sent_line.pop_front());
+            void'(dirty_sent_cycle.pop_front());
+          end
+          dirty_sent_line.push_back(wdat_q[0].line);
+          dirty_sent_cycle.push_back(cycle);
+        end
         void'(wdat_q.pop_front());
       end
     endfunction
