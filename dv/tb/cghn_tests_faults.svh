@@ -31,6 +31,7 @@
   longint      fence_irq_cleared = -1;
   int          synd_other;
   int          synd_fence;
+  int          synd_overflows;
   logic [31:0] synd_word0      [$];
   logic [31:0] synd_word1      [$];
   longint      synd_popped     [$];
@@ -42,6 +43,11 @@
   // Pops every entry and pairs it with a rule of the reference model. An
   // entry may be logged before the cluster model sees the event behind it,
   // so an unmatched entry waits for a while before it fails.
+  //
+  // Requests that waited behind a fenced owner can meet its poison all at
+  // once, faster than the log drains, and the entries that then find the log
+  // full are lost. An overflow is therefore allowed, but every entry that
+  // the model requires must still be found by the end of the run.
   task automatic fault_drain_log();
     logic [31:0] status;
     logic [31:0] word0;
@@ -52,7 +58,10 @@
     reg_read(REG_STATUS, status);
     while (status[STATUS_SYND_VALID]) begin
       if (status[STATUS_SYND_OVERFLOW]) begin
-        fail($sformatf("syndrome log overflowed with %0d entries awaited", rm.synd_open()));
+        if (synd_overflows++ == 0) begin
+          $display("[%0d] syndrome log overflowed with %0d required entries awaited", cycle,
+                   rm.synd_open());
+        end
       end
       reg_read(REG_SYND0, word0);
       reg_read(REG_SYND1, word1);
@@ -399,9 +408,12 @@
     reg_read(REG_CNT_FENCES, data);
     if (data != 32'(fault_fences)) fail($sformatf("CNT_FENCES %0d, fences seen %0d", data,
                                                   fault_fences));
+    // Entries lost to an overflow may be counted
     reg_read(REG_CNT_ERRORS, data);
-    if (data != 32'(synd_other)) fail($sformatf("CNT_ERRORS %0d, entries other than fences %0d",
-                                                data, synd_other));
+    if (data < 32'(synd_other) || (synd_overflows == 0 && data != 32'(synd_other))) begin
+      fail($sformatf("CNT_ERRORS %0d, entries other than fences %0d, overflows seen %0d", data,
+                     synd_other, synd_overflows));
+    end
     $display("FAULTS fences %0d log entries %0d fence entries %0d", fault_fences, synd_other,
              synd_fence);
     reg_write(REG_CTRL, 32'h0);
