@@ -162,8 +162,16 @@ read-only copy of the RAM tiles as the stale-bit measurement. It runs every
 1,024 cycles and at the end of every test, and checks a set only when no
 request, snoop or answer of any line of the set has been seen for 256
 cycles and none is pending, because the filter is written some cycles after
-the ports show an event and an SC victim loses its entry before its
-SnpCleanInvalid is sent.
+the ports show an event.
+
+An SC victim and a poisoned entry moved into the lost-line table lose their
+entry before the SnpCleanInvalid to their holders is sent, and a scrub probe
+makes such a move with nothing seen on the ports first. A cluster that holds
+a line in S with no entry is therefore recorded, and the check fails if it
+still holds the line without an entry 4,096 cycles later (the bound within
+which a silent cluster is fenced). At the end of a test the check waits for
+every recorded line to be settled. A holder in E, M or O with no entry, and
+an entry without the holder's bit, fail at once.
 
 2.1 Exact and legality checks
 -----------------------------
