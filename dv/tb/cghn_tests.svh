@@ -961,9 +961,13 @@
     end
     join_clusters(CL_ALL);
 
-    // The walk is longer on a larger snoop filter, so the traffic lasts longer
-    random_setup(SF_SETS > 2048 ? 800 * SF_SETS / 2048 : 800);
-    wait_idle(CL_ALL);
+    // The walk is longer on a larger snoop filter, so the traffic lasts longer.
+    // With few clusters a round can pass without a crossing, so the traffic
+    // goes on for up to four rounds until one is seen.
+    for (int round = 0; round < 4 && cov_count[EV_SNP_QUERY_CROSSING] == 0; round++) begin
+      random_setup(SF_SETS > 2048 ? 800 * SF_SETS / 2048 : 800);
+      wait_idle(CL_ALL);
+    end
     wait_quiet();
     begin
       logic [31:0] probes;
