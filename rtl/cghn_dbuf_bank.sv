@@ -60,10 +60,10 @@ module cghn_dbuf_bank
   );
 
   assign ram_we    = bank_wr_req != '0;
-  assign ram_waddr = bank_wr_idx[wr_pick_id];
-  assign ram_wdata = bank_wr_data[wr_pick_id];
+  assign ram_waddr = (32'(wr_pick_id) < WRITERS) ? bank_wr_idx[wr_pick_id] : '0;
+  assign ram_wdata = (32'(wr_pick_id) < WRITERS) ? bank_wr_data[wr_pick_id] : '0;
   assign ram_re    = bank_rd_req != '0;
-  assign ram_raddr = bank_rd_idx[rd_pick_id];
+  assign ram_raddr = (32'(rd_pick_id) < READERS) ? bank_rd_idx[rd_pick_id] : '0;
 
   // ==========================================================================
   // Array

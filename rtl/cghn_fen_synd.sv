@@ -179,7 +179,7 @@ module cghn_fen_synd
   );
 
   assign take = slot_valid_q != '0;
-  assign entry = slot_q[grant_index];
+  assign entry = (32'(grant_index) < SLOTS) ? slot_q[grant_index] : '0;
 
   // An entry that finds the log full is counted and lost
   assign fifo_pop = reg_fen_synd_pop && fen_reg_synd_valid;

@@ -73,6 +73,6 @@ module cghn_ing_err
   );
 
   assign ing_rsp_err_valid = request != '0;
-  assign ing_rsp_err       = head[grant_index];
+  assign ing_rsp_err       = (32'(grant_index) < N_CLUSTERS) ? head[grant_index] : '0;
 
 endmodule

@@ -90,7 +90,7 @@ module cghn_ing_synd
 
   always_ff @(posedge clk) begin
     if (out_load && (slot_valid_q != '0)) begin
-      ing_fen_synd <= slot_q[grant_index];
+      ing_fen_synd <= (32'(grant_index) < SOURCES) ? slot_q[grant_index] : '0;
     end
   end
 

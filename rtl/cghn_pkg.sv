@@ -585,4 +585,9 @@ package cghn_pkg;
     return cl_vec_t'(1) << cluster;
   endfunction
 
+  // A cluster number past the last cluster reads 0, where an index gives x.
+  function automatic logic cl_bit(cl_vec_t vec, cl_t cluster);
+    return (vec & cl_onehot(cluster)) != '0;
+  endfunction
+
 endpackage

@@ -14,7 +14,7 @@ module cghn_sf_norm
   logic empty;
   logic to_invalid;
 
-  assign owner_held = norm_entry_in.presence[norm_entry_in.owner];
+  assign owner_held = cl_bit(norm_entry_in.presence, norm_entry_in.owner);
   assign empty      = norm_entry_in.presence == '0;
 
   // A poisoned entry keeps its state with any presence, even none.

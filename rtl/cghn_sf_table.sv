@@ -64,10 +64,10 @@ module cghn_sf_table
   assign owner_bit       = cl_onehot(owner);
   assign others          = holders & ~requester_bit;
   assign owned           = state == SF_UQ || state == SF_OW;
-  assign owner_present   = owned && holders[owner];
-  assign poisoned        = (owned && !holders[owner]) || table_lost;
+  assign owner_present   = owned && cl_bit(holders, owner);
+  assign poisoned        = (owned && !cl_bit(holders, owner)) || table_lost;
   assign requester_owns  = owner_present && owner == table_requester;
-  assign requester_holds = holders[table_requester];
+  assign requester_holds = cl_bit(holders, table_requester);
   assign owner_target    = others & owner_bit;
   assign sharers         = holders & ~owner_bit;
   assign is_sc           = state == SF_SC;

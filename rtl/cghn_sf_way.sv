@@ -30,14 +30,14 @@ module cghn_sf_way
   assign way_holders = way_entry.presence & ~way_fenced;
   assign way_valid = way_entry.state != SF_INV;
   assign owned = way_entry.state == SF_UQ || way_entry.state == SF_OW;
-  assign way_poisoned = owned && !way_holders[way_entry.owner];
+  assign way_poisoned = owned && !cl_bit(way_holders, way_entry.owner);
   assign way_free = way_entry.state == SF_INV || (way_entry.state == SF_SC && way_holders == '0);
   assign way_sc = way_entry.state == SF_SC && !way_free;
   assign way_uq = way_entry.state == SF_UQ && !way_poisoned;
   assign way_ow = way_entry.state == SF_OW && !way_poisoned;
 
   // Fence walk and leave walk
-  assign owner_fenced_out = owned && way_fence_mask[way_entry.owner] && way_fence_poison;
+  assign owner_fenced_out = owned && cl_bit(way_fence_mask, way_entry.owner) && way_fence_poison;
 
   always_comb begin
     walk_cleared          = way_entry;

@@ -649,9 +649,11 @@ module cghn_snoop
   always_comb begin
     timeout_entry = '0;
     if (expiring_found) begin
-      timeout_entry.ident = 12'(entry_payload[expiring_index].trk_idx);
-      timeout_entry.line  = 32'(entry_payload[expiring_index].line);
-    end else begin
+      if (32'(expiring_index) < ENTRIES) begin
+        timeout_entry.ident = 12'(entry_payload[expiring_index].trk_idx);
+        timeout_entry.line  = 32'(entry_payload[expiring_index].line);
+      end
+    end else if (32'(credit_expiring_index) < N_CLUSTERS) begin
       timeout_entry.ident = 12'(port_pick[credit_expiring_index].trk_idx);
       timeout_entry.line  = 32'(port_pick[credit_expiring_index].line);
     end

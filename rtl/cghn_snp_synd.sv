@@ -98,8 +98,10 @@ module cghn_snp_synd
     synd_s0.src = timeout_slot ? SYN_TIMEOUT : SYN_BAD_SRSP;
     synd_s0.err = ERR_NONE;
     synd_s0.cluster = 4'(unsigned'(timeout_slot ? int'(slot_gnt_index) - N_CLUSTERS : int'(slot_gnt_index)));
-    synd_s0.ident = slot_q[slot_gnt_index].ident;
-    synd_s0.line = slot_q[slot_gnt_index].line;
+    if (32'(slot_gnt_index) < SLOTS) begin
+      synd_s0.ident = slot_q[slot_gnt_index].ident;
+      synd_s0.line  = slot_q[slot_gnt_index].line;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

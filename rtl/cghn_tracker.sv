@@ -556,7 +556,7 @@ module cghn_tracker
 
   always_comb begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
-      rsp_request[i] = rsp_want[i] && rsp_trk_req_ready[entry_cluster[i]];
+      rsp_request[i] = rsp_want[i] && cl_bit(rsp_trk_req_ready, entry_cluster[i]);
     end
   end
 

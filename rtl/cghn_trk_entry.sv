@@ -281,9 +281,9 @@ module cghn_trk_entry
     end
   end
 
-  assign req_fenced_now = is_req && fen_all_fenced[entry_q.cluster];
+  assign req_fenced_now = is_req && cl_bit(fen_all_fenced, entry_q.cluster);
   assign req_fenced = retire_this ? req_fenced_q : req_fenced_now;
-  assign source_fenced = fen_all_fenced[entry_q.data_source];
+  assign source_fenced = cl_bit(fen_all_fenced, entry_q.data_source);
   assign requester_bit = cl_onehot(entry_q.cluster);
 
   assign snp_need = entry_q.targets != '0;
@@ -294,9 +294,9 @@ module cghn_trk_entry
 
   // Outcome of the owner's snoop
   assign owned_old = entry_q.old_state inside {SF_UQ, SF_OW};
-  assign owner_gone = entry_q.snp_invalid[entry_q.owner] || entry_q.snp_timed_out[entry_q.owner];
-  assign owner_timed = entry_q.snp_timed_out[entry_q.owner];
-  assign owner_fenced_miss = owned_old && entry_q.owner_present && entry_q.targets[entry_q.owner]
+  assign owner_gone = cl_bit(entry_q.snp_invalid | entry_q.snp_timed_out, entry_q.owner);
+  assign owner_timed = cl_bit(entry_q.snp_timed_out, entry_q.owner);
+  assign owner_fenced_miss = owned_old && entry_q.owner_present && cl_bit(entry_q.targets, entry_q.owner)
       && entry_q.snp_done && !entry_q.snp_data && owner_timed
       && !(is_req && (entry_q.op == REQ_MAKE_INVALID));
   // The owner of an OW line that upgrades holds the only dirty copy, so
@@ -401,7 +401,7 @@ module cghn_trk_entry
       entry_d.tail          = 1'b1;
       entry_d.old_state     = sf_trk_backinv.state;
       entry_d.owner         = sf_trk_backinv.owner;
-      entry_d.owner_present = sf_trk_backinv.holders[sf_trk_backinv.owner];
+      entry_d.owner_present = cl_bit(sf_trk_backinv.holders, sf_trk_backinv.owner);
       entry_d.snp_op        = SNP_CLEAN_INVALID;
       entry_d.targets       = sf_trk_backinv.holders & ~fen_all_fenced;
       entry_d.data_source   = sf_trk_backinv.owner;
@@ -409,7 +409,7 @@ module cghn_trk_entry
       if (sf_trk_backinv.state inside {SF_UQ, SF_OW}) begin
         entry_d.way_valid = 1'b1;
         entry_d.way       = sf_trk_backinv.way;
-        entry_d.wdat_wait = entry_d.targets[sf_trk_backinv.owner];
+        entry_d.wdat_wait = cl_bit(entry_d.targets, sf_trk_backinv.owner);
       end
     end
 

@@ -81,7 +81,9 @@ module cghn_trk_pick #(
         .arb_gnt_index(group_index)
     );
 
-    assign index_padded   = {group_index, local_index[group_index]};
+    assign index_padded = {
+      group_index, (32'(group_index) < GROUPS) ? local_index[group_index] : '0
+    };
     assign pick_gnt_index = INDEX_W'(index_padded);
 
   end

@@ -45,7 +45,7 @@ module cghn_trk_stage #(
   );
 
   assign stage_take = load ? grant : '0;
-  assign pick       = stage_data[grant_index];
+  assign pick       = (32'(grant_index) < N) ? stage_data[grant_index] : '0;
 
   // ==========================================================================
   // Output register
