@@ -377,7 +377,9 @@
     end
     snoop_ack_before = hn_cl_coh_ack;
 
-    // Snoops that the engine takes in this cycle
+    // Snoops that the engine takes in this cycle. A netlist has no snoop
+    // engine boundary to read them at.
+`ifndef CGHN_GATES
     if (u_dut.u_snoop.trk_snp_req_valid === 1'b1 &&
         u_dut.u_snoop.snp_trk_req_ready === 1'b1) begin
       snoop_wait_start(u_dut.u_snoop.trk_snp_req);
@@ -386,6 +388,7 @@
         u_dut.u_snoop.snp_scr_req_ready === 1'b1) begin
       snoop_wait_start(u_dut.u_snoop.scr_snp_req);
     end
+`endif
   endfunction
 
   always @(posedge clk) begin
