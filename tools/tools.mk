@@ -48,9 +48,10 @@ SIM_ELAB = $(SIM_EXE) elab --timescale 1ns/1ps --top $1 $2
 SYN_LINT = $(SYN_EXE) lint --top $1 --rules chip --no-latches \
            $(addprefix --blackbox ,$3) $2
 
-# Synthesize with the script of this folder
+# Synthesize with the script of this folder; apart=MODULES builds these
+# modules alone (synth.sh)
 # $(call SYN_RUN,key=value settings)
-SYN_RUN = $(SYN_EXE) $(TOOLS_DIR)/synth.tcl $1
+SYN_RUN = $(TOOLS_DIR)/synth.sh $1
 
 # ============================================================================
 # Layout
@@ -69,13 +70,13 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) \
 
 LEC_WALL_SECONDS ?= 1500
 
-# Prove a synthesized netlist equal to the RTL. The folder holds in/net.v and
-# the stages of its synthesis in in/stages; the check runs inside the folder.
-# An x of the RTL, such as a read past the end of an array, may be any value
-# in the netlist, so the reference's x is taken as a don't-care.
-# $(call LEC_RUN,folder,top,sources,black boxes,libraries,clock,reset input)
-LEC_RUN = ($(SYN_EXE) ref --top $2 $(addprefix --lib ,$5) \
-            $(addprefix --blackbox ,$4) --ignore-assertions \
+# Write the reference and job of one proof of a synthesized netlist against
+# the RTL. The folder holds in/net.v and the stages of its synthesis in
+# in/stages; the check runs inside the folder.
+# $(call LEC_JOB,folder,top,sources,black boxes,libraries,clock,reset input,
+#         more options of the reference)
+LEC_JOB = $(SYN_EXE) ref --top $2 $(addprefix --lib ,$5) \
+            $(addprefix --blackbox ,$4) $8 --ignore-assertions \
             --findings $1/in/ref.findings -o $1/in/ref.v $3 \
           && printf '%s\n' \
             "input_paths:" \
@@ -85,14 +86,39 @@ LEC_RUN = ($(SYN_EXE) ref --top $2 $(addprefix --lib ,$5) \
             "verilog_design2_top: '$2'" \
             "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $5))]" \
             "mode: replace" \
-            "golden_x: dont_care" \
+            "golden_x: free" \
             "coarse_cells: true" \
             "clock: ['$6']" \
             "reset: {$7: 0}" \
             "reset_cycles: 2" \
             "hints: ['in/stages']" \
             "budget_wall_s: $(LEC_WALL_SECONDS)" \
-            "report_json: report.json" > $1/job.yaml \
+            "report_json: report.json" > $1/job.yaml
+
+# Prove a synthesized netlist equal to the RTL. The folder holds in/net.v, the
+# stages of its synthesis in in/stages, and in/apart/MODULE for each module
+# that synthesis built apart (synth.sh). Each such module is proved alone in
+# unit/MODULE and is a box of the design in the proof of the whole.
+# $(call LEC_RUN,folder,top,sources,black boxes,libraries,clock,reset input)
+LEC_RUN = (apart=$$(ls $1/in/apart 2> /dev/null | xargs); \
+          for module in $$apart; do \
+            unit=$1/unit/$$module; \
+            mkdir -p $$unit/in; \
+            cp $1/in/apart/$$module/netlist.v $$unit/in/net.v; \
+            cp -r $1/in/apart/$$module/stages $$unit/in/stages; \
+            $(call LEC_JOB,$$unit,$$module,$3,$4,$5,$6,$7) \
+            && (cd $$unit && $(LEC_EXE) --config job.yaml) \
+            && echo "equivalence of $$module: proved" \
+            || { echo "equivalence of $$module: FAILED"; exit 1; }; \
+          done; \
+          mv $1/in/net.v $1/in/net_all.v; \
+          awk -v apart=" $$apart " \
+            '/^module / { name = $$2; sub(/\(.*/, "", name); \
+                          skip = index(apart, " " name " ") > 0 } \
+             !skip { print } \
+             /^endmodule/ { skip = 0 }' $1/in/net_all.v > $1/in/net.v; \
+          boxes=$$(for module in $$apart; do echo "--blackbox $$module"; done); \
+          $(call LEC_JOB,$1,$2,$3,$4,$5,$6,$7,$$boxes) \
           && cd $1 && $(LEC_EXE) --config job.yaml)
 
 # Prove a routed netlist equal to the synthesized one, register by register,

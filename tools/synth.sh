@@ -1,0 +1,47 @@
+#!/bin/bash
+# ============================================================================
+# synth.sh : synthesis with some modules built apart
+# ============================================================================
+
+# Takes the words of synth.tcl and one more, apart=MODULES. Each module
+# named there is a black box of the design and is synthesized alone into
+# out/apart/MODULE, and netlist.v then holds the design and these modules.
+# The equivalence check takes each such module as a box of the design and
+# proves it alone, because a register of the design that drives clears has
+# no partner of its own in a check with free registers.
+
+set -euo pipefail
+
+here=$(dirname "$0")
+apart=""
+out=""
+blackboxes=""
+words=()
+words_top=()
+for word in "$@"; do
+  case "$word" in
+    apart=*) apart=${word#apart=} ;;
+    blackboxes=*) blackboxes=${word#blackboxes=} ;;
+    top=* | stages=*) words_top+=("$word") ;;
+    out=*) out=${word#out=} ;;
+    *) words+=("$word") ;;
+  esac
+done
+
+if [ -z "$out" ]; then
+  echo "synth.sh: missing setting out" >&2
+  exit 2
+fi
+
+# Design
+gatesyn "$here/synth.tcl" "${words[@]}" "${words_top[@]}" "out=$out" \
+  "blackboxes=$blackboxes $apart"
+
+# Modules apart, each with its own stages for the check
+rm -rf "$out/apart"
+for module in $apart; do
+  gatesyn "$here/synth.tcl" "${words[@]}" "top=$module" \
+    "out=$out/apart/$module" "stages=$out/apart/$module/stages" \
+    "blackboxes=$blackboxes"
+  cat "$out/apart/$module/netlist.v" >> "$out/netlist.v"
+done
