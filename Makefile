@@ -614,8 +614,10 @@ PNR_RESULTS  := $(PNR_WORK)/results/asap7/cghn/base
 PNR_REPORTS  := $(PNR_WORK)/reports/asap7/cghn/base
 PNR_LEC      := $(PNR_DIR)/lec
 
+# The reset synchronizer drives every clear, so it is synthesized apart and
+# proved alone, and the proof of the design takes it as a box.
 PNR_SETTINGS  = top=$(TOP) flist=$(PNR_LIST) sdc=syn/cghn.sdc \
-                out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages \
+                out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages apart=cghn_rst_sync \
                 threads=$(shell nproc) 'libs=$(SYNTH_LIBS)' \
                 'dont_use=$(SYNTH_DONT_USE)' 'blackboxes=$(MACROS)' \
                 'sources=$(MACRO_STUBS)'
@@ -632,6 +634,7 @@ define pnr_equivalence
 	rm -rf $(PNR_LEC); mkdir -p $(PNR_LEC)/rtl/in $(PNR_LEC)/layout/in; \
 	cp $(PNR_SYNTH)/netlist.v $(PNR_LEC)/rtl/in/net.v; \
 	cp -r $(PNR_SYNTH)/stages $(PNR_LEC)/rtl/in/stages; \
+	if [ -d $(PNR_SYNTH)/apart ]; then cp -r $(PNR_SYNTH)/apart $(PNR_LEC)/rtl/in/apart; fi; \
 	if $(call LEC_RUN,$(PNR_LEC)/rtl,$(TOP),-f $(PNR_LIST) $(MACRO_STUBS),\
 	    $(MACROS),$(SYNTH_LIBS),clk,rst_n) > $(PNR_LEC)/rtl/lec.log 2>&1; then \
 	  echo "equivalence of synthesis: proved"; \

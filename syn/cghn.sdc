@@ -45,7 +45,9 @@ set_load $port_load [all_outputs]
 # rst_n reaches only the two stages of the reset synchronizer and is timed
 # there with the port delays above. The synchronized reset then drives every
 # register, and its recovery and removal are timed at their reset pins.
-set reset_release [get_cells u_rst_sync.sync_release_q*]
+# The synchronizer is flat in synthesis of the full design and a module of
+# its own in the layout netlist, so both names are given.
+set reset_release [get_cells {u_rst_sync.sync_release_q* u_rst_sync/sync_release_q*}]
 
 # The synchronized reset gets its buffer tree only at placement, so until then
 # only data pins are timed. The layout removes this exception after floorplan.
