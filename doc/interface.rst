@@ -370,24 +370,30 @@ holds back its SNP credits delays only its own snoops. Snoops to one cluster
 may leave in any order, because two snoops of one line are never outstanding
 together (section 11).
 
-The snoop wait of H is counted from the cycle t0 in which the home takes the
-snoop into its snoop engine (the handshake of ``trk_snp_req`` or
-``scr_snp_req`` at ``cghn_snoop``) to the cycle t1 in which
-``hn_cl_snp_valid[H]`` is high with that snoop's ID. While H stays joined
-and not fenced, the wait is bounded as follows::
+The snoop wait of H is counted at the ports, from the cycle t0 in which the
+request that causes the snoop is valid on REQ with a credit to the cycle t1
+in which ``hn_cl_snp_valid[H]`` is high with that snoop (the request's line
+and the tracker index that its final response carries). While H stays
+joined and not fenced, the wait is bounded as follows::
 
-   t1 - t0 <= 4 + F + Z
+   t1 - t0 <= 10 + F + Z
 
 F is the number of SNP flits sent to H in cycles t0+1 to t1-1. Z is the
 number of cycles from t0+1 to t1-1 in which the home holds no SNP credit of
 H, which is the case in cycle t when the SNP credit pulses of H before cycle
 t, counted since H's join, equal the SNP flits sent to H up to and including
-cycle t. No term of the bound belongs to another cluster.
+cycle t. No term of the bound belongs to another cluster, and the credits,
+answers and fence of the other targets of the same snoop do not count.
 
-Waits before t0 are not part of the snoop wait. A request waits for an
-earlier transaction of its line, and a request of a set waits for a scrub
-query of that set (section 11), so those waits can depend on the cluster
-that the earlier transaction or query snoops.
+The bound holds for a request that meets no other work in the home. Every
+request accepted before t0 has ended at the ports by cycle t0-16 (its final
+response sent and its CompAck or write data accepted), except one that waits
+only for SNP credits, snoop answers or snoop data of a cluster other than H.
+From cycle t0-16 to t1 no other REQ flit is accepted, no AXI4 transfer takes
+place, the scrubber is disabled and ``STATUS.WALK_BUSY`` is low. Under other
+traffic a request also waits for admission and for snoop filter slots, and
+for an earlier transaction of its line or a scrub query of its set, which
+can in turn wait for the cluster that it snoops (section 11).
 
 8 Home protocol
 ===============
@@ -523,6 +529,10 @@ The following rules complete the table.
    clear, and the sharers' bits stay. A bad write data entry is logged with
    error 8, the owner's cluster number and the tracker index. Later requests
    for the line get error 8 until a MakeInvalid clears it.
+#. Write data marked clean from the recorded owner of an OW line is written
+   to memory as if it were marked dirty. The lookup has already left the
+   sharers' SC entry over stale memory, and the owner's data is the only
+   up-to-date copy. Nothing is logged.
 
 8.4 Allocation and back-invalidation
 ------------------------------------
@@ -632,8 +642,10 @@ Fencing cluster F does the following:
 - A granted write-back from F whose data never came poisons the line, and
   so does an Upgrade by F as the owner of an OW line, because F held the only
   dirty copy. A fenced requester that already had a unique grant (UC or UD)
-  but sent no CompAck may have written the line, so its line is poisoned
-  too.
+  may have written the line, so its line is poisoned too, whether or not its
+  CompAck had arrived. After the CompAck the line is one that F owns, and the
+  transaction's own update and the fence walk both leave it poisoned, so the
+  outcome does not depend on which of them reaches the entry first.
 - F's presence bits are masked in every later lookup, and a line that F owned
   is treated as poisoned.
 - A background walk clears F's bits in every set and leaves F's owned lines
@@ -674,8 +686,8 @@ snoop filter is initialized and the cluster is not fenced. The home then
 grants the upstream credits, and the cluster grants its downstream credits.
 To leave, the cluster writes back its dirty lines, drops its clean lines and
 lowers ``coh_req``. The home clears the cluster's presence bits with a walk
-of every set, waits for its live transactions to end, and then lowers
-``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
+of every set, waits for its live transactions to end and for every snoop
+sent to it to be answered, and then lowers ``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
 so that requests of the old session have left the home's buffers. The cluster may send nothing after ``coh_req`` falls except
 responses to snoops, CompAck and write data of transactions it started
 before.
@@ -811,13 +823,21 @@ backpressure on every channel. An RRESP or BRESP other than OKAY is an error
 The syndrome log is a FIFO of 16 entries. Each entry is two 32-bit words.
 Word 0 holds the source in bits 31:28, the error code in bits 27:24, the
 cluster in bits 23:20 and an identifier in bits 19:8 (the transaction ID for
-an ingress error, the tracker index for a transaction error, the set for a
-set-full error, and for a fence the waits that timed out: bit 8 a snoop,
-bit 9 write data or CompAck, bit 10 a downstream credit). Word 1 holds the
-line number. A fence caused by a wait other than a snoop is logged as a
-timeout entry followed by the fence entry, and a snoop timeout is logged by
-itself when it happens. An entry that arrives while
-the log is full is lost and sets the overflow flag.
+an ingress error, the tracker index for a transaction error or a memory
+error, the set for a set-full error, and for a fence the waits that timed
+out: bit 8 a snoop, bit 9 write data or CompAck, bit 10 a downstream
+credit). Word 1 holds the line number. A fence caused by a wait other than a
+snoop is logged as a timeout entry followed by the fence entry, and a snoop
+timeout is logged by itself when it happens. An entry that arrives while the
+log is full is lost and sets the overflow flag.
+
+A memory read error names the requester of the read. A memory write error
+names the cluster that sent the data written: the requester of a
+write-back, and for other writes the owner whose dirty data a snoop
+collected (for a maintenance request, a back-invalidation or the read of a
+requester that was fenced). Its tracker index is that of the transaction
+that issued the write, which may have been reused by the time BRESP
+arrives.
 
 The sources are listed below.
 

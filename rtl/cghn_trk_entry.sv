@@ -83,6 +83,7 @@ module cghn_trk_entry
     output logic            entry_wdat_expect,
     output cl_t             entry_wdat_cluster,
     output logic            entry_requester_live,
+    output cl_vec_t         entry_snoop_wait,
     // Channel requests
     output logic            snp_want,
     output snp_req_t        snp_payload,
@@ -303,8 +304,10 @@ module cghn_trk_entry
   // losing it to a fence poisons the line instead of leaving it INV.
   assign owner_upgrade_fenced = req_fenced && is_read && (entry_q.old_state == SF_OW)
       && entry_q.owner_present && (entry_q.owner == entry_q.cluster);
-  // A fenced requester that already had a unique grant may have written
-  // the line, so its entry is poisoned rather than cleared.
+  // A fenced requester that had a unique grant may have written the line, so
+  // its entry is poisoned rather than cleared. This holds after its CompAck
+  // as well, because an update op that makes it the owner comes after the
+  // fence and would otherwise leave the entry INV.
   assign unique_granted = entry_q.ack_need && (read_owner_miss
       || ((dirty ? entry_q.grant_if_dirty : entry_q.grant) inside {GRANT_UC, GRANT_UD}));
   assign granted_fenced = req_fenced && is_read && unique_granted;
@@ -557,7 +560,12 @@ module cghn_trk_entry
         entry_d.synd_err  = ERR_ILLEGAL;
       end
       // The lookup has already left SC of the sharers over stale memory, so
-      // invalid data from the owner of an OW line poisons the line.
+      // invalid data from the owner of an OW line poisons the line, and clean
+      // data from it is written as if it were dirty.
+      if (is_wb && entry_q.wb_write && (entry_q.old_state == SF_OW)
+          && (wdat_state == WDAT_CLEAN)) begin
+        entry_d.data_state = WDAT_DIRTY;
+      end
       if (is_wb && entry_q.wb_write && (entry_q.old_state == SF_OW)
           && (wdat_state == WDAT_INVALID)) begin
         entry_d.data_lost = 1'b1;
@@ -578,6 +586,11 @@ module cghn_trk_entry
     if (rd_done_hit) begin
       entry_d.rd_done  = 1'b1;
       entry_d.rd_error = mem_trk_rd_done.error;
+      if (mem_trk_rd_done.error) begin
+        entry_d.synd_pend = 1'b1;
+        entry_d.synd_src  = SYN_MEM_READ;
+        entry_d.synd_err  = ERR_MEMORY;
+      end
     end
     if (wr_take) begin
       entry_d.wr_issued = 1'b1;
@@ -705,6 +718,7 @@ module cghn_trk_entry
   assign entry_wdat_expect    = run && entry_q.wdat_wait;
   assign entry_wdat_cluster   = entry_q.data_source;
   assign entry_requester_live = is_req && (entry_q.phase != PH_FREE);
+  assign entry_snoop_wait     = (run && snp_need && !entry_q.snp_done) ? entry_q.targets : '0;
 
   always_comb begin
     entry_quota_wait = '0;
@@ -768,11 +782,13 @@ module cghn_trk_entry
     end
   end
 
-  // Bad write data names the entry, like the tracker's other write data
-  // entries, a set-full error its set, and every other source the transaction.
+  // Bad write data and memory reads name the entry, like the tracker's other
+  // write data entries, a set-full error its set, and every other source the
+  // transaction.
   always_comb begin
     case (entry_q.synd_src)
       SYN_BAD_WDAT: synd_ident = SYND_IDENT_W'(ME);
+      SYN_MEM_READ: synd_ident = SYND_IDENT_W'(ME);
       SYN_SET_FULL: synd_ident = SYND_IDENT_W'(line_set(entry_q.line));
       default:      synd_ident = SYND_IDENT_W'(entry_q.txn_id);
     endcase
