@@ -284,6 +284,8 @@
   int suppressed_rsp = 0;
   int suppressed_dat = 0;
 
+  // A netlist has none of these signals, so netlist runs count nothing.
+`ifndef CGHN_GATES
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_suppressed
     always @(posedge clk) begin
       if (u_dut.u_snoop.g_port[c].u_port.send_s0 === 1'b1 &&
@@ -300,6 +302,7 @@
       end
     end
   end
+`endif
 
   localparam int FLIT_ROUNDS = 16;
   localparam int FLIT_LINES = 24;
