@@ -3,12 +3,10 @@
 # synth.sh : synthesis with some modules built apart
 # ============================================================================
 
-# Takes the words of synth.tcl and one more, apart=MODULES. Each module
-# named there is a black box of the design and is synthesized alone into
-# out/apart/MODULE, and netlist.v then holds the design and these modules.
-# The equivalence check takes each such module as a box of the design and
-# proves it alone, because a register of the design that drives clears has
-# no partner of its own in a check with free registers.
+# Modules named by apart= are black boxes of the design, are synthesized
+# alone and are appended to netlist.v. The equivalence check proves them
+# alone, because a register that drives clears finds no partner in a check
+# with free registers.
 
 set -euo pipefail
 
