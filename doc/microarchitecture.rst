@@ -297,11 +297,14 @@ new request can be admitted every cycle.
 
 In the admit cycle the bank check, the hazard CAM, the entry write and the
 lookup op all start from the admission register, the replay queue head and
-the entry registers. The CAM compares the replay queue head whenever the
-queue holds an entry and the admission register otherwise, so its line is
-chosen from registers and not through the bank check. The request in the
-register is therefore admitted once the replay queue is empty, no update op
-or clear takes the cycle, its bank is ready and a request entry is free.
+the entry registers. The CAM compares the replay queue head and the
+admission register side by side, each straight from its register, and takes
+the result of the replay head whenever the queue holds an entry. The replay
+head is compared by set with every entry and by line with the internal
+entries only, because a replay links only behind a back-invalidation. No
+select or bank check lies ahead of the compare, so the request in the
+register is admitted only once the replay queue is empty, no update op or
+clear takes the cycle, its bank is ready and a request entry is free.
 Until then it stays in the register and the arbiter does not move, so the
 choice does not depend on the bank of every cluster's head. The CAM compares
 in the admit cycle with the entries of that cycle, so the rules of section
