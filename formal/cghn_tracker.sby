@@ -3,7 +3,8 @@
 # ============================================================================
 
 # The entry use properties are proved in full. Line order is checked from
-# reset to a depth of eight cycles only, which fits the run time.
+# reset to a depth of nine cycles only, which fits the run time. A new
+# request spends one of them in the admission register.
 
 [tasks]
 entries
@@ -12,7 +13,7 @@ order
 [options]
 entries: mode prove
 order:   mode bmc
-order:   depth 8
+order:   depth 9
 
 [engines]
 entries: abc pdr
