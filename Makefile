@@ -89,13 +89,14 @@ help:
 
 MUTANT_TABLE   := dv/mutants.tsv
 
-# The test count is printed again last, so that it closes the output.
+# Every check runs in one make, so that the long model builds start at once
+# and a test that a mutant names runs once. The test count is printed again
+# last, so that it closes the output.
 ci:
 	@mkdir -p build; \
 	status=0; \
-	$(MAKE) --keep-going lint elab formal $(if $(call mutant_rows,ci),mutants-ci) \
-	  || status=1; \
-	$(MAKE) test 2>&1 | tee build/ci_test.log || status=1; \
+	$(MAKE) --keep-going lint elab formal test \
+	  $(if $(call mutant_rows,ci),mutants-ci) 2>&1 | tee build/ci_test.log || status=1; \
 	if ! $(MAKE) coverage-report; then \
 	  if $(KNOWN_NAMES) | grep -qx coverage; then \
 	    echo "coverage: below target, listed in $(KNOWN_FAIL) as a known issue"; \
@@ -219,6 +220,9 @@ run_test_name = $(firstword $(subst ., ,$1))
 run_build     = $(word 2,$(subst ., ,$1))
 run_seed      = $(word 3,$(subst ., ,$1))
 
+ALL_UNIT_TESTS := $(UNIT_TESTS)
+ALL_TOP_RUNS   := $(TOP_RUNS)
+
 ifneq ($(TEST),)
 UNIT_TESTS := $(filter $(TEST) $(addprefix tb_,$(TEST)),$(UNIT_TESTS))
 TOP_RUNS   := $(foreach run,$(TOP_RUNS),$(if $(filter $(TEST),$(run) \
@@ -227,6 +231,12 @@ endif
 
 UNIT_RESULTS := $(foreach sim,$(SIMS),$(UNIT_TESTS:%=$(TEST_DIR)/$(sim)/unit/%.result))
 TOP_RESULTS  := $(foreach sim,$(SIMS),$(TOP_RUNS:%=$(TEST_DIR)/$(sim)/top/%.result))
+
+# The largest builds take longest to build and run, so their runs are asked
+# for first and their models start building at once.
+COST_ORDER   := max mid default min
+ORDERED_TOP  := $(foreach build,$(COST_ORDER),$(foreach result,$(TOP_RESULTS),\
+                  $(if $(filter $(build),$(call run_build,$(notdir $(result)))),$(result))))
 
 # Verilator
 VL_DIR           := $(TEST_DIR)/verilator
@@ -369,13 +379,13 @@ $(FS_DIR)/top/%.result: $(FS_DIR)/top/$$(call run_build,$$*).model FORCE
 
 # Print every result and close with the counts. Known failures count apart,
 # and a result that is missing counts as failed.
-# $(call test_summary,result files,extra failure lines)
+# $(call test_summary,result files,extra failure line,prefix of the counts)
 define test_summary
 	@known=$$($(KNOWN_NAMES) || true); \
 	for result in $1; do \
 	  if [ -s $$result ]; then cat $$result; \
 	  else printf 'FAIL\t-\t-\t%s\t-\tcould not run\n' $$result; fi; \
-	done | awk -F'\t' -v known="$$known" -v extra='$2' ' \
+	done | awk -F'\t' -v known="$$known" -v extra='$2' -v prefix='$3' ' \
 	  BEGIN { split(known, names, " "); for (i in names) is_known[names[i]] = 1 } \
 	  { \
 	    label = ($$1 == "PASS") ? "pass" : "FAIL"; \
@@ -389,8 +399,8 @@ define test_summary
 	  } \
 	  END { \
 	    if (extra != "") { print "FAIL   " extra; failed++ } \
-	    printf "%d known failures\n", known_count; \
-	    printf "%d passed, %d failed\n", passed, failed; \
+	    printf "%s%d known failures\n", prefix, known_count; \
+	    printf "%s%d passed, %d failed\n", prefix, passed, failed; \
 	    exit (failed > 0) \
 	  }'
 endef
@@ -400,14 +410,14 @@ top_list_error = $(if $(TEST),$(if $(strip $(UNIT_TESTS)$(TOP_RUNS)),,no test ma
                    TEST=$(TEST)),$(if $(wildcard $(TOP_TESTS)),,$(TOP_TESTS) \
                    is missing))
 
-test: $(UNIT_RESULTS) $(TOP_RESULTS)
-	$(call test_summary,$^,$(top_list_error))
+test: $(ORDERED_TOP) $(UNIT_RESULTS)
+	$(call test_summary,$(UNIT_RESULTS) $(TOP_RESULTS),$(top_list_error))
 
 test-unit: $(UNIT_RESULTS)
 	$(call test_summary,$^,$(if $(TEST),$(top_list_error)))
 
-test-top: $(TOP_RESULTS)
-	$(call test_summary,$^,$(top_list_error))
+test-top: $(ORDERED_TOP)
+	$(call test_summary,$(TOP_RESULTS),$(top_list_error))
 
 # ============================================================================
 # Seed sweep
@@ -751,23 +761,34 @@ mutant_tests = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
                  && ("$1" != "ci" || $$8 == "yes") && $$6 != "-" { print $$6 }' \
                  $(MUTANT_TABLE) 2>/dev/null | sort -u)
 
+# Four-state results of the tests that mutants name, and names that match
+# no test
+mutant_results = $(strip $(foreach name,$1,$(if $(filter $(name),$(ALL_UNIT_TESTS)),\
+                   $(FS_DIR)/unit/$(name).result,$(foreach run,$(ALL_TOP_RUNS),\
+                   $(if $(filter $(name),$(call run_test_name,$(run))),\
+                   $(FS_DIR)/top/$(run).result)))))
+mutant_unknown = $(strip $(foreach wanted,$1,$(if $(call mutant_results,$(wanted)),,$(wanted))))
+
 # Every test that a mutant names has to pass first, or a kill means nothing.
+# The named results are prerequisites, so a make that runs the tests as well
+# runs each of them once.
 # $(call run_mutants,rows,tests,summary options)
 define run_mutants
 	@if [ -z "$(strip $1)" ]; then \
 	  echo "mutants: no row to run in $(MUTANT_TABLE)"; exit 1; \
 	fi
-	@$(MAKE) test TEST="$(strip $2)" SIMS=$(MUTANT_SIM) \
+	$(call test_summary,$(call mutant_results,$2),$(if $(call mutant_unknown,$2),no test \
+	  matches $(call mutant_unknown,$2)),mutant tests: ) \
 	  || { echo "mutants: a named test fails on the design itself"; exit 1; }
 	@$(MAKE) $(patsubst %,$(MUTANT_DIR)/%.status,$1) || true
 	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_DIR=$(MUTANT_DIR) \
 	  scripts/mutant_run.sh --summary $3 $1
 endef
 
-mutants:
+mutants: $(call mutant_results,$(call mutant_tests,all))
 	$(call run_mutants,$(call mutant_rows,all),$(call mutant_tests,all),--record)
 
-mutants-ci:
+mutants-ci: $(call mutant_results,$(call mutant_tests,ci))
 	$(call run_mutants,$(call mutant_rows,ci),$(call mutant_tests,ci),)
 
 $(MUTANT_DIR)/%.status: FORCE
