@@ -56,7 +56,8 @@ credit. The stages are given below.
 Cycle  Stage     Work
 =====  ========  ===================================================================
 0      accept    flit captured in the port register
-1      check     parity, opcode, offset, quarter, fence, ID in use, FIFO write
+1      check     parity, opcode, offset, quarter, fence, ID in use, FIFO write or
+                 cluster choice into the admission register
 2      admit     op arbiter, entry allocation, hazard CAM, array address to the macro
 3      read      array data, tag compare on every way, bypass select, write-table compare
 4      decide    protocol table, victim choice, new set value, memory read to the AR
@@ -64,8 +65,9 @@ Cycle  Stage     Work
 5      write     set written, decision and spawns to the tracker, ``arvalid`` high
 =====  ========  ===================================================================
 
-Under load a request also waits in its cluster FIFO for admission. The
-tests report that wait separately from the pipeline latency.
+Under load a request also waits in its cluster FIFO or in the admission
+register for admission. The tests report that wait separately from the
+pipeline latency.
 
 3 Unit interfaces
 =================
@@ -84,7 +86,7 @@ The main messages are listed below.
 =================================  ===========  ===========================================================
 Message                            Handshake    Meaning
 =================================  ===========  ===========================================================
-``ing_trk_req``                    valid/ready  head of a cluster's request FIFO, popped at admission
+``ing_trk_req``                    valid/ready  head of a cluster's request FIFO, taken into the admission register
 ``trk_sf_op``                      bank ready   one snoop filter op a cycle, only into a bank that is ready
 ``sf_trk_dec``                     event        decide result of an op, in the cycle after its decide cycle
 ``sf_trk_backinv``                 event        back-invalidation spawned into the offered internal entry
@@ -275,16 +277,54 @@ kept for back-invalidations and scrub queries, and at most a quarter of those
 (at least one) may wait on any one cluster. At admission the hazard CAM
 compares the line with every live entry and the set with every scrub lock. A
 hit puts the new entry at the tail of that line's wait chain, or parks it
-behind the scrub lock. The replay queue beats new requests at admission, and
-new requests are admitted round-robin over the clusters with a request
-waiting. The chosen request waits while its bank is busy, so that the choice
-does not depend on the bank lookup of every cluster. The request entry for
-the next admission is chosen a cycle ahead, so an entry freed in one cycle
-can be taken from the cycle after. A lookup that cannot allocate parks and
-is woken by the next retirement on its set or the next retirement of an
-internal entry.
+behind the scrub lock. The replay queue beats new requests at admission.
+The request entry for the next admission is chosen a cycle ahead, so an
+entry freed in one cycle can be taken from the cycle after. A lookup that
+cannot allocate parks and is woken by the next retirement on its set or the
+next retirement of an internal entry.
 
-5.1 Retirement
+5.1 Admission register
+----------------------
+
+New requests reach admission through one admission register, which the
+clusters share. A round-robin arbiter picks one cluster among those with a
+request waiting, and that request moves from the cluster's FIFO into the
+register. A request that arrives at an empty FIFO is offered in its check
+cycle straight from the flit register and is written to the FIFO only if
+it is not taken, so the register adds no cycle to the pipeline of section 2.
+The register loads whenever it is empty or its request is admitted, so one
+new request can be admitted every cycle.
+
+In the admit cycle the bank check, the hazard CAM, the entry write and the
+lookup op all start from the admission register, the replay queue head and
+the entry registers. The CAM compares the replay queue head whenever the
+queue holds an entry and the admission register otherwise, so its line is
+chosen from registers and not through the bank check. The request in the
+register is therefore admitted once the replay queue is empty, no update op
+or clear takes the cycle, its bank is ready and a request entry is free.
+Until then it stays in the register and the arbiter does not move, so the
+choice does not depend on the bank of every cluster's head. The CAM compares
+in the admit cycle with the entries of that cycle, so the rules of section
+5.2 for a retirement in the admit cycle apply unchanged.
+
+The register keeps the following rules:
+
+- A cluster has at most one request in the register, and its next request
+  can be chosen at the earliest in the admit cycle of the previous one, so
+  requests of one cluster are admitted in their FIFO order.
+- Two requests on one line, from two clusters in one cycle, are admitted in
+  two cycles. The second is chosen in the admit cycle of the first, and its
+  CAM sees the first entry and links behind it.
+- The ID of a request is marked in use in its check cycle, so a duplicate ID
+  that arrives while the request waits in the register is refused like one
+  behind a request in the FIFO.
+- The request is dropped in the first cycle in which its cluster's
+  ``coh_ack`` is low, like the requests in the cluster's FIFO, and is never
+  admitted. While valid it counts as a live transaction of its cluster
+  (``trk_fen_busy``), so a leave waits for it.
+- Reset clears the register together with the entries.
+
+5.2 Retirement
 --------------
 
 Retirement takes two cycles, so that the choice among all entries and the
@@ -332,7 +372,7 @@ matches nothing. The retiring entry keeps its way pinned through the retire
 cycle, and the successor holds it from the next cycle, so a lookup of the
 set sees the way pinned in every cycle.
 
-5.2 Channel picks
+5.3 Channel picks
 -----------------
 
 Each channel from the entries to another unit (snoop requests, memory reads,
@@ -431,6 +471,50 @@ data buffer reads            0.85 beats per cycle    2 beats per cycle
 AXI R and AXI W              0.43 beats per cycle    1 beat per cycle each
 tracker entries              about 22                56
 ===========================  ======================  ======================
+
+8.1 DAT output stage
+--------------------
+
+Each cluster's data queue reads its head line from the data buffer one beat
+a cycle and sends each beat from the cluster's DAT output register in the
+cycle after the read. A read made while the cluster's DAT credit count is
+nonzero takes a credit at the grant. A read made with no credit is unpaid.
+If a credit has arrived by the data cycle, the unpaid beat takes it then and
+leaves as usual. Otherwise the beat is held in the output register, and the
+queue makes no further read until the beat has left. A held beat takes a
+credit in the first cycle in which the count is nonzero and is sent in the
+cycle after, so a held beat leaves two cycles after its credit pulse.
+
+The data buffer grants at most two reads a cycle, one in each beat bank, so
+beats that are read only once credits are back reach at most two clusters a
+cycle. Held beats have already been read, and clusters whose credits return
+in the same cycle therefore all receive a beat in one cycle. A credit pulse
+also reaches a held beat one cycle sooner than a read that must still be
+granted a bank.
+
+A held beat counts as a downstream-credit wait of its cluster for the
+timeout. If the cluster leaves coherency or is fenced, the held beat is
+discarded. The tracker is told that a response has left (``rsp_trk_sent``)
+when the last beat of its line is sent or discarded, so an entry is never
+retired while its last beat is still held.
+
+The output register already holds each flit for its send cycle, so the stage
+adds no data flops. It adds two flops per cluster (the unpaid read and the
+held beat) and the credit and valid terms. A separate holding register
+beside the output register would instead cost 272 flops per cluster (1,632 at
+the default build) and one more mux level in front of the output. The
+response return was synthesized alone at the default build, at the 3.0 ns
+clock with the block's port constraints and before placement, with and
+without the stage. The results are given below.
+
+=========================  ==============  ==============
+Item                       Without stage   With stage
+=========================  ==============  ==============
+cells                      11,662          11,743
+registers                  3,090           3,102
+area                       1,686.3 um2     1,696.9 um2
+worst setup slack          1,440 ps        1,411 ps
+=========================  ==============  ==============
 
 9 Physical plan
 ===============

@@ -38,7 +38,7 @@ module cghn_tracker
     output mem_req_t                    trk_mem_rd,
     input  logic                        mem_trk_rd_ready,
     output logic                        trk_mem_wr_valid,
-    output mem_req_t                    trk_mem_wr,
+    output mem_wr_t                     trk_mem_wr,
     input  logic                        mem_trk_wr_ready,
     output logic                        trk_mem_flush_valid,
     output mem_req_t                    trk_mem_flush,
@@ -53,11 +53,7 @@ module cghn_tracker
     output rsp_req_t                    trk_rsp_req,
     input  cl_vec_t                     rsp_trk_req_ready,
     input  trk_vec_t                    rsp_trk_sent,
-    // Fencing, not the handshake state, decides what the tracker drops.
-    /* verilator lint_off UNUSEDSIGNAL */
-    (* unused *)
     input  cl_vec_t                     fen_all_active,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  cl_vec_t                     fen_all_fenced,
     input  logic                        fen_all_tick,
     input  logic                        fen_trk_walk_valid,
@@ -82,6 +78,7 @@ module cghn_tracker
   localparam int QUOTA_W = $clog2(INT_DEPTH + 1);
   localparam int SNP_W = $bits(snp_req_t);
   localparam int MEM_W = $bits(mem_req_t);
+  localparam int WR_W = $bits(mem_wr_t);
   localparam int UPD_W = $bits(trk_update_t);
   localparam int SYND_W = $bits(synd_t);
   localparam int RSP_W = $bits(rsp_req_t);
@@ -105,6 +102,7 @@ module cghn_tracker
   trk_vec_t                               entry_wdat_expect;
   cl_t                                    entry_wdat_cluster   [TRK_DEPTH];
   trk_vec_t                               entry_requester_live;
+  cl_vec_t                                entry_snoop_wait     [TRK_DEPTH];
   trk_vec_t                               entry_wake;
   trk_vec_t                               entry_retire;
   trk_vec_t                               entry_timeout;
@@ -117,6 +115,7 @@ module cghn_tracker
   trk_vec_t                               wr_want;
   trk_vec_t                               flush_want;
   logic        [TRK_DEPTH-1:0][MEM_W-1:0] mem_payload;
+  logic        [TRK_DEPTH-1:0][ WR_W-1:0] wr_payload;
   trk_vec_t                               upd_want;
   logic        [TRK_DEPTH-1:0][UPD_W-1:0] upd_payload;
   trk_vec_t                               rsp_want;
@@ -153,6 +152,7 @@ module cghn_tracker
   trk_vec_t                               queue_push;
   logic                                   int_free_valid;
   trk_t                                   int_free_idx;
+  cl_vec_t                                stage_busy;
 
   cghn_trk_admit u_admit (
       .clk                (clk),
@@ -169,6 +169,7 @@ module cghn_tracker
       .ing_trk_req_valid  (ing_trk_req_valid),
       .ing_trk_req        (ing_trk_req),
       .trk_ing_req_ready  (trk_ing_req_ready),
+      .fen_all_active     (fen_all_active),
       .upd_valid          (upd_valid),
       .upd_data           (upd_data),
       .upd_ready          (upd_ready),
@@ -195,7 +196,8 @@ module cghn_tracker
       .admit_mode         (admit_mode_raw),
       .admit_link_valid   (admit_link_valid),
       .admit_link_hit     (admit_link_hit),
-      .queue_push         (queue_push)
+      .queue_push         (queue_push),
+      .stage_busy         (stage_busy)
   );
 
   // ==========================================================================
@@ -426,6 +428,7 @@ module cghn_tracker
         .entry_wdat_expect(entry_wdat_expect[i]),
         .entry_wdat_cluster(entry_wdat_cluster[i]),
         .entry_requester_live(entry_requester_live[i]),
+        .entry_snoop_wait(entry_snoop_wait[i]),
         .snp_want(snp_want[i]),
         .snp_payload(snp_payload_entry),
         .rd_want(rd_want[i]),
@@ -446,6 +449,11 @@ module cghn_tracker
     assign snp_payload[i] = snp_payload_entry;
     assign upd_payload[i] = upd_payload_entry;
     assign mem_payload[i] = mem_req_t'{trk_idx: trk_t'(i), line: entry_line[i]};
+    assign wr_payload[i] = mem_wr_t'{
+            trk_idx: trk_t'(i),
+            cluster: entry_wdat_cluster[i],
+            line: entry_line[i]
+        };
   end
 
   // ==========================================================================
@@ -454,7 +462,7 @@ module cghn_tracker
 
   logic [SNP_W-1:0] snp_out;
   logic [MEM_W-1:0] rd_out;
-  logic [MEM_W-1:0] wr_out;
+  logic [ WR_W-1:0] wr_out;
   logic [MEM_W-1:0] flush_out;
   logic [UPD_W-1:0] upd_out;
 
@@ -492,19 +500,19 @@ module cghn_tracker
 
   cghn_trk_stage #(
       .N    (TRK_DEPTH),
-      .WIDTH(MEM_W)
+      .WIDTH(WR_W)
   ) u_wr_stage (
       .clk       (clk),
       .rst_n     (rst_n),
       .stage_req (wr_want),
-      .stage_data(mem_payload),
+      .stage_data(wr_payload),
       .stage_take(wr_take),
       .out_valid (trk_mem_wr_valid),
       .out_data  (wr_out),
       .out_ready (mem_trk_wr_ready)
   );
 
-  assign trk_mem_wr = mem_req_t'(wr_out);
+  assign trk_mem_wr = mem_wr_t'(wr_out);
 
   cghn_trk_stage #(
       .N    (TRK_DEPTH),
@@ -710,13 +718,19 @@ module cghn_tracker
 
   cl_vec_t timeout_d;
 
+  // A cluster is busy while it has a live transaction, a request in the
+  // admission register or a snoop to it still unanswered. A leave waits for
+  // all three, so that a snoop decided before the leave walk passed its set
+  // is answered rather than counted as timed out, which would poison a line
+  // that the cluster gave up cleanly.
   always_comb begin
-    trk_fen_busy = '0;
+    trk_fen_busy = stage_busy;
     timeout_d    = '0;
     for (int i = 0; i < TRK_DEPTH; i++) begin
       if (entry_requester_live[i]) begin
         trk_fen_busy[entry_cluster[i]] = 1'b1;
       end
+      trk_fen_busy = trk_fen_busy | entry_snoop_wait[i];
       if (entry_timeout[i]) begin
         timeout_d[entry_timeout_cluster[i]] = 1'b1;
       end

@@ -961,9 +961,13 @@
     end
     join_clusters(CL_ALL);
 
-    // The walk is longer on a larger snoop filter, so the traffic lasts longer
-    random_setup(SF_SETS > 2048 ? 800 * SF_SETS / 2048 : 800);
-    wait_idle(CL_ALL);
+    // The walk is longer on a larger snoop filter, so the traffic lasts longer.
+    // With few clusters a round can pass without a crossing, so the traffic
+    // goes on for up to four rounds until one is seen.
+    for (int round = 0; round < 4 && cov_count[EV_SNP_QUERY_CROSSING] == 0; round++) begin
+      random_setup(SF_SETS > 2048 ? 800 * SF_SETS / 2048 : 800);
+      wait_idle(CL_ALL);
+    end
     wait_quiet();
     begin
       logic [31:0] probes;
@@ -1572,6 +1576,9 @@
   `include "cghn_tests_faults.svh"
   `include "cghn_tests_stale.svh"
   `include "cghn_tests_contain.svh"
+  `include "cghn_tests_verc.svh"
+  `include "cghn_tests_known.svh"
+  `include "cghn_tests_pres.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1615,6 +1622,8 @@
       "fault_fatal",
       "fault_dup_full_load",
       "fault_mix":                     test_faults(name);
+      "case_fence_owner_update":       test_case_fence_owner_update();
+      "case_fence_victim_owner":       test_case_fence_victim_owner();
       "stale_bits_short":              test_stale_bits_short();
       "memory_errors":                 test_memory_errors();
       "memory_error_line":             test_memory_error_line();
@@ -1623,6 +1632,19 @@
       "snoop_wait":                    test_snoop_wait();
       "lost_table_full":               test_lost_table_full();
       "lost_readout":                  test_lost_readout();
+      "case_sfpipe_move_claim":        test_case_sfpipe_move_claim();
+      "rule_owner_clean_data":         test_rule_owner_clean_data();
+      "rule_memory_error_cluster":     test_rule_memory_error_cluster();
+      "rule_fenced_unique_grant":      test_rule_fenced_unique_grant();
+      "rule_fence_stops_flits":        test_rule_fence_stops_flits();
+      "owner_clean_wb":                test_owner_clean_wb();
+      "memory_error_cluster":          test_memory_error_cluster();
+      "fence_before_ack":              test_fence_before_ack();
+      "fence_after_ack":               test_fence_after_ack();
+      "fence_flits_rejoin":            test_fence_flits_rejoin();
+      "snoop_wait_ports":              test_snoop_wait_ports();
+      "leave_snoop_pending":           test_leave_snoop_pending();
+      "dat_credit_release":            test_dat_credit_release();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -31,6 +31,7 @@
   longint      fence_irq_cleared = -1;
   int          synd_other;
   int          synd_fence;
+  int          synd_overflows;
   logic [31:0] synd_word0      [$];
   logic [31:0] synd_word1      [$];
   longint      synd_popped     [$];
@@ -42,6 +43,11 @@
   // Pops every entry and pairs it with a rule of the reference model. An
   // entry may be logged before the cluster model sees the event behind it,
   // so an unmatched entry waits for a while before it fails.
+  //
+  // Requests that waited behind a fenced owner can meet its poison all at
+  // once, faster than the log drains, and the entries that then find the log
+  // full are lost. An overflow is therefore allowed, but every entry that
+  // the model requires must still be found by the end of the run.
   task automatic fault_drain_log();
     logic [31:0] status;
     logic [31:0] word0;
@@ -52,7 +58,10 @@
     reg_read(REG_STATUS, status);
     while (status[STATUS_SYND_VALID]) begin
       if (status[STATUS_SYND_OVERFLOW]) begin
-        fail($sformatf("syndrome log overflowed with %0d entries awaited", rm.synd_open()));
+        if (synd_overflows++ == 0) begin
+          $display("[%0d] syndrome log overflowed with %0d required entries awaited", cycle,
+                   rm.synd_open());
+        end
       end
       reg_read(REG_SYND0, word0);
       reg_read(REG_SYND1, word1);
@@ -399,9 +408,12 @@
     reg_read(REG_CNT_FENCES, data);
     if (data != 32'(fault_fences)) fail($sformatf("CNT_FENCES %0d, fences seen %0d", data,
                                                   fault_fences));
+    // Entries lost to an overflow may be counted
     reg_read(REG_CNT_ERRORS, data);
-    if (data != 32'(synd_other)) fail($sformatf("CNT_ERRORS %0d, entries other than fences %0d",
-                                                data, synd_other));
+    if (data < 32'(synd_other) || (synd_overflows == 0 && data != 32'(synd_other))) begin
+      fail($sformatf("CNT_ERRORS %0d, entries other than fences %0d, overflows seen %0d", data,
+                     synd_other, synd_overflows));
+    end
     $display("FAULTS fences %0d log entries %0d fence entries %0d", fault_fences, synd_other,
              synd_fence);
     reg_write(REG_CTRL, 32'h0);
@@ -409,5 +421,210 @@
       rm.fail_at_end($sformatf("%0d log entries whose identifier or SYND1 differ, first: %s",
                                rm.header_misses, rm.header_example));
     end
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Fence across an owner update
+  // ==========================================================================
+
+  localparam int OWNER_UPDATE_ATTEMPTS = 3;
+  localparam int OWNER_UPDATE_LINES    = 64;
+  localparam int OWNER_UPDATE_LEAD     = 150;
+  localparam int OWNER_UPDATE_NEAR     = 16;
+
+  // The recorded owner of each line has dropped it silently, so a ReadShared
+  // of the line is granted UC and its owner update leaves the tracker after
+  // CompAck. The requester misses a snoop of another line and is fenced
+  // while it reads such lines back to back, so some update reaches the snoop
+  // filter after the fence. Every line whose CompAck went out before the
+  // fence was held by the fenced cluster and must answer error 8.
+  task automatic test_case_fence_owner_update();
+    line_key_t lines[$];
+    line_key_t other;
+    int        tickets[$];
+    int        owner;
+    int        reader;
+    int        fenced;
+    int        ticket;
+    int        near;
+    int        state;
+    longint    snoop_start;
+    longint    fence_at;
+    result_t   result;
+
+    need_clusters(2);
+    fenced = last_cluster();
+    owner  = survivor(0);
+    reader = survivor(1);
+    make_pool(1, 4);
+    reg_write(REG_TIMEOUT, 32'd256);
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 4;
+    cl[owner].cache_lines  = OWNER_UPDATE_LINES + 8;
+    cl[fenced].cache_lines = OWNER_UPDATE_LINES + 8;
+    join_clusters(CL_ALL);
+    near = 0;
+
+    for (int attempt = 0; attempt < OWNER_UPDATE_ATTEMPTS; attempt++) begin
+      lines.delete();
+      tickets.delete();
+      for (int i = 0; i < OWNER_UPDATE_LINES; i++) lines.push_back(line_at(24 + i, 1 + attempt));
+      other = line_at(8, 1 + attempt);
+
+      // Stale owners, and a line of the requester that it will not give up
+      foreach (lines[i]) begin
+        do_request(owner, REQ_READ_UNIQUE, lines[i], END_DATA, GRANT_UC);
+        cl[owner].drop(lines[i]);
+      end
+      do_request(fenced, REQ_READ_UNIQUE, other, END_DATA, GRANT_UC);
+      cl[fenced].missing_snoop_pct = 100;
+      void'(cl[reader].read_shared(other));
+      snoop_start = cycle;
+
+      // Reads back to back until the fence
+      cycles(OWNER_UPDATE_LEAD + attempt);
+      foreach (lines[i]) begin
+        if (cl[fenced].fences != attempt) break;
+        while (cl[fenced].req_q.size() > 1 && cl[fenced].fences == attempt) cycles(1);
+        if (cl[fenced].fences != attempt) break;
+        tickets.push_back(cl[fenced].read_shared(lines[i]));
+        cycles(1);
+      end
+      while (cl[fenced].fences == attempt) begin
+        cycles(1);
+        if (cycle - snoop_start > 4096) fail("requester not fenced after its missed snoop");
+      end
+      fence_at = cl[fenced].fence_cycle;
+      cl[fenced].missing_snoop_pct = 0;
+      wait_walk_done();
+      wait_idle(all_but(fenced));
+
+      // A line granted and acknowledged before the fence is poisoned
+      foreach (tickets[i]) begin
+        result = cl[fenced].results[tickets[i]];
+        if (result.kind != END_DATA || result.ended >= fence_at) continue;
+        if (fence_at - result.ended <= OWNER_UPDATE_NEAR) near++;
+        ticket = cl[reader].read_shared(lines[i]);
+        wait_done(reader, ticket);
+        expect_result(reader, ticket, END_ERROR, GRANT_I, ERR_POISON);
+      end
+
+      // Software unfences the requester, which joins again
+      do begin
+        reg_write(REG_UNFENCE, 32'(fenced));
+        read_coh_state(fenced, state);
+        if (state != COH_FIELD_IDLE) cycles(64);
+        if (cycle - snoop_start > 100000) fail("requester not unfenced");
+      end while (state != COH_FIELD_IDLE);
+      join_clusters(1 << fenced);
+    end
+
+    if (near == 0) fail("no CompAck went out just before a fence");
+    $display("OWNER_UPDATE near %0d", near);
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Fence as a victim is chosen
+  // ==========================================================================
+
+  localparam int VICTIM_FENCE_ATTEMPTS = 6;
+  localparam int VICTIM_FENCE_SETS     = 32;
+  localparam int VICTIM_FENCE_LEAD     = 190;
+  localparam int VICTIM_FENCE_BATCH    = 8;
+
+  // The fenced cluster holds every way of a run of sets E. Its data for a
+  // snoop of another line never comes, and the other clusters miss in those
+  // sets back to back until the fence, so each miss back-invalidates one of
+  // its lines. A victim chosen just before the fence must still leave its
+  // line poisoned, so every line the cluster held at the fence answers
+  // error 8 afterwards, as the reference model requires.
+  task automatic test_case_fence_victim_owner();
+    line_key_t owned[$];
+    line_key_t misses[$];
+    line_key_t other;
+    int        tickets[$];
+    int        readers[$];
+    int        fenced;
+    int        reader;
+    int        state;
+    int        first_set;
+    longint    snoop_start;
+
+    need_clusters(2);
+    fenced = last_cluster();
+    for (int c = 0; c < N_CLUSTERS; c++) if (c != fenced) readers.push_back(c);
+    make_pool(1, 4);
+    reg_write(REG_TIMEOUT, 32'd256);
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 4;
+    cl[fenced].cache_lines = VICTIM_FENCE_SETS * SF_WAYS + 8;
+    foreach (readers[i]) cl[readers[i]].cache_lines = VICTIM_FENCE_SETS + 8;
+    join_clusters(CL_ALL);
+
+    for (int attempt = 0; attempt < VICTIM_FENCE_ATTEMPTS; attempt++) begin
+      owned.delete();
+      misses.delete();
+      tickets.delete();
+      first_set = 16 + attempt * VICTIM_FENCE_SETS;
+      for (int s = 0; s < VICTIM_FENCE_SETS; s++) begin
+        for (int way = 0; way < SF_WAYS; way++) owned.push_back(line_at(first_set + s, way));
+        misses.push_back(line_at(first_set + s, SF_WAYS + 1));
+      end
+      other = line_at(8 + attempt, 1);
+
+      // Every way of the sets held E, and one line held M
+      foreach (owned[i]) begin
+        while (cl[fenced].txns.size() >= VICTIM_FENCE_BATCH) cycles(1);
+        tickets.push_back(cl[fenced].read_unique(owned[i], 1'b0));
+      end
+      foreach (tickets[i]) begin
+        wait_done(fenced, tickets[i]);
+        expect_result(fenced, tickets[i], END_DATA, GRANT_UC);
+      end
+      tickets.delete();
+      do_request(fenced, REQ_READ_UNIQUE, other, END_DATA, GRANT_UC, 1'b1);
+      cl[fenced].missing_data_pct = 100;
+      void'(cl[readers[0]].read_shared(other));
+      snoop_start = cycle;
+
+      // Misses back to back until the fence
+      cycles(VICTIM_FENCE_LEAD + attempt);
+      foreach (misses[i]) begin
+        reader = readers[i % readers.size()];
+        while (cl[reader].req_q.size() > 1 && cl[fenced].fences == attempt) cycles(1);
+        if (cl[fenced].fences != attempt) break;
+        void'(cl[reader].read_shared(misses[i]));
+        cycles(1);
+      end
+      while (cl[fenced].fences == attempt) begin
+        cycles(1);
+        if (cycle - snoop_start > 4096) fail("owner not fenced after its missing snoop data");
+      end
+      cl[fenced].missing_data_pct = 0;
+      wait_walk_done();
+      foreach (readers[i]) wait_idle(1 << readers[i]);
+
+      // The reference model checks every outcome
+      foreach (owned[i]) begin
+        reader = readers[i % readers.size()];
+        while (cl[reader].txns.size() >= VICTIM_FENCE_BATCH) cycles(1);
+        tickets.push_back(cl[reader].read_shared(owned[i]));
+      end
+      foreach (tickets[i]) wait_done(readers[i % readers.size()], tickets[i]);
+
+      // Software unfences the owner, which joins again
+      do begin
+        reg_write(REG_UNFENCE, 32'(fenced));
+        read_coh_state(fenced, state);
+        if (state != COH_FIELD_IDLE) cycles(64);
+        if (cycle - snoop_start > 100000) fail("owner not unfenced");
+      end while (state != COH_FIELD_IDLE);
+      join_clusters(1 << fenced);
+    end
+
+    wait_quiet();
     pass();
   endtask

@@ -60,6 +60,8 @@ bind cghn_fence cghn_fence_chk u_cghn_fence_chk (
     .hn_cl_coh_ack          (hn_cl_coh_ack),
     .sf_all_init_done       (sf_all_init_done),
     .fen_all_active         (fen_all_active),
+    .fen_all_ack_next       (fen_all_ack_next),
+    .trk_fen_busy           (trk_fen_busy),
     .fen_all_join           (fen_all_join),
     .fen_all_fenced         (fen_all_fenced),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),
@@ -84,4 +86,19 @@ bind cghn_regs cghn_regs_chk u_cghn_regs_chk (
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),
     .reg_fen_unfence_cluster(reg_fen_unfence_cluster),
     .hn_soc_irq             (hn_soc_irq)
+);
+
+bind cghn_rsp_datq cghn_rsp_datq_chk u_cghn_rsp_datq_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rsp_dbuf_rd_valid     (rsp_dbuf_rd_valid),
+    .dbuf_rsp_rd_data_valid(dbuf_rsp_rd_data_valid),
+    .unpaid_s1             (unpaid_s1),
+    .held_q                (held_q),
+    .credit_avail          (credit_avail),
+    .credit_take           (credit_take),
+    .fen_rsp_active        (fen_rsp_active),
+    .fen_rsp_ack_next      (fen_rsp_ack_next),
+    .hn_cl_dat_valid       (hn_cl_dat_valid),
+    .hn_cl_dat_flit        (hn_cl_dat_flit)
 );
