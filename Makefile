@@ -59,6 +59,16 @@ list_missing = $(strip $(shell $(FLIST_MISSING) $1))
 # Files of a build and of the simulation list that are missing
 build_missing = $(call list_missing,$(LIST_$1) $(SIM_LIST))
 
+# Stop a target whose input files are missing
+# $(call require,label,missing files)
+define require
+	@missing="$(strip $2)"; \
+	if [ -n "$$missing" ]; then \
+	  echo "$1: FAILED, missing: $$missing"; \
+	  exit 1; \
+	fi
+endef
+
 # ============================================================================
 # Help
 # ============================================================================
@@ -163,11 +173,7 @@ lint: $(LINT_TARGETS)
 
 $(LINT_TARGETS): lint-%:
 	@mkdir -p $(LINT_DIR)
-	@missing="$(call build_missing,$*)"; \
-	if [ -n "$$missing" ]; then \
-	  echo "lint $*: FAILED, missing: $$missing"; \
-	  exit 1; \
-	fi
+	$(call require,lint $*,$(call build_missing,$*))
 	@sources="$(call build_defines,$*) -f $(SIM_LIST)"; \
 	status=0; \
 	$(VERILATOR) $(VL_LINT_FLAGS) --top-module $(TOP) $$sources \
@@ -296,23 +302,25 @@ define run_test
 	  "$${reason:--}" > $@
 endef
 
-# Build one Verilator model and write ok or the reason it failed.
-# $(call vl_build,top module,sources,lists)
-define vl_build
+# Build one model and write ok or the reason it failed into the .model file.
+# $(call model_build,build command,lists)
+define model_build
 	@mkdir -p $(@D)
-	@obj=$(@:.model=.obj); \
-	missing="$(call list_missing,$3)"; \
+	@missing="$(if $(strip $2),$(call list_missing,$2))"; \
 	if [ -n "$$missing" ]; then \
 	  echo "missing $$missing" > $@; \
-	elif env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	    timeout --kill-after=10 $(VL_BUILD_TIMEOUT) $(VERILATOR) \
-	    $(VL_TEST_FLAGS) --top-module $1 -Mdir $$obj -o $1 $2 \
-	    > $(@:.model=.build.log) 2>&1; then \
+	elif $1 > $(@:.model=.build.log) 2>&1; then \
 	  echo ok > $@; \
 	else \
 	  echo "build error, see $(@:.model=.build.log)" > $@; \
 	fi
 endef
+
+# Verilator runs its own make, outside this one's job slots.
+# $(call vl_build,top module,sources,lists)
+vl_build = $(call model_build,env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+             timeout --kill-after=10 $(VL_BUILD_TIMEOUT) $(VERILATOR) \
+             $(VL_TEST_FLAGS) --top-module $1 -Mdir $(@:.model=.obj) -o $1 $2,$3)
 
 # Parts of a top-level run, for the recipes below
 top_name  = $(call run_test_name,$*)
@@ -352,16 +360,9 @@ $(VL_DIR)/top/%.result: $(VL_DIR)/top/$$(call run_build,$$*).model FORCE
 	@mkdir -p $(VL_DIR)/coverage
 	$(call run_test,$(vl_top_run),TEST PASSED,$*,$(top_name),$<,)
 
-# Elaborate one four-state model and write ok or the reason it failed.
+# Elaborate one four-state model, to tell a build error from a failing test
 # $(call fs_build,top module,sources)
-define fs_build
-	@mkdir -p $(@D)
-	@if $(call SIM_ELAB,$1,$2) > $(@:.model=.build.log) 2>&1; then \
-	  echo ok > $@; \
-	else \
-	  echo "build error, see $(@:.model=.build.log)" > $@; \
-	fi
-endef
+fs_build = $(call model_build,$(call SIM_ELAB,$1,$2),)
 
 $(FS_DIR)/unit/%.model: FORCE
 	$(call fs_build,$*,-f $(call unit_list,$*))
@@ -539,11 +540,7 @@ elab: $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(ELAB_DIR)
-	@missing="$(call list_missing,$(LIST_$*))"; \
-	if [ -n "$$missing" ]; then \
-	  echo "elab $*: FAILED, missing: $$missing"; \
-	  exit 1; \
-	fi
+	$(call require,elab $*,$(call list_missing,$(LIST_$*)))
 	@if $(call SYN_LINT,$(TOP),-f $(LIST_$*) $(MACRO_STUBS),$(MACROS)) \
 	    > $(ELAB_DIR)/$*.log 2>&1; then \
 	  echo "elab $*: clean"; \
@@ -586,13 +583,8 @@ synth_summary = awk ' \
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@missing="$(call list_missing,$(LIST_default)) \
-	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS))"; \
-	missing=$$(echo $$missing); \
-	if [ -n "$$missing" ]; then \
-	  echo "synth: FAILED, missing: $$missing"; \
-	  exit 1; \
-	fi
+	$(call require,synth,$(call list_missing,$(LIST_default)) \
+	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS)))
 	@echo "synth: $(TOP), log in $(SYNTH_DIR)/synth.log"
 	@$(call SYN_RUN,$(SYNTH_SETTINGS)) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n $(LOG_LINES) $(SYNTH_DIR)/synth.log; exit 1; }
