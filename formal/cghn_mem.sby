@@ -38,7 +38,6 @@ cghn_mem_r.sv
 cghn_mem_w.sv
 cghn_mem_b.sv
 cghn_mem_flush.sv
-cghn_mem_synd.sv
 cghn_mem.sv
 
 [files]
@@ -55,6 +54,5 @@ cghn_mem.sv
 ../rtl/cghn_mem_w.sv
 ../rtl/cghn_mem_b.sv
 ../rtl/cghn_mem_flush.sv
-../rtl/cghn_mem_synd.sv
 ../rtl/cghn_mem.sv
 cghn_mem_props.sv

@@ -14,7 +14,7 @@ module cghn_mem_props
     input mem_req_t                  trk_mem_rd,
     input logic                      mem_trk_rd_ready,
     input logic                      trk_mem_wr_valid,
-    input mem_req_t                  trk_mem_wr,
+    input mem_wr_t                   trk_mem_wr,
     input logic                      mem_trk_wr_ready,
     input logic                      trk_mem_flush_valid,
     input mem_req_t                  trk_mem_flush,
