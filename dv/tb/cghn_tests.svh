@@ -1572,6 +1572,7 @@
   `include "cghn_tests_faults.svh"
   `include "cghn_tests_stale.svh"
   `include "cghn_tests_contain.svh"
+  `include "cghn_tests_verc.svh"
   `include "cghn_tests_known.svh"
 
   // ==========================================================================
@@ -1624,6 +1625,11 @@
       "snoop_wait":                    test_snoop_wait();
       "lost_table_full":               test_lost_table_full();
       "lost_readout":                  test_lost_readout();
+      "case_sfpipe_move_claim":        test_case_sfpipe_move_claim();
+      "rule_owner_clean_data":         test_rule_owner_clean_data();
+      "rule_memory_error_cluster":     test_rule_memory_error_cluster();
+      "rule_fenced_unique_grant":      test_rule_fenced_unique_grant();
+      "rule_fence_stops_flits":        test_rule_fence_stops_flits();
       "owner_clean_wb":                test_owner_clean_wb();
       "memory_error_cluster":          test_memory_error_cluster();
       "fence_before_ack":              test_fence_before_ack();
