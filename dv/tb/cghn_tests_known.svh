@@ -303,11 +303,13 @@
 
   localparam int FLIT_ROUNDS = 16;
   localparam int FLIT_LINES = 24;
+  localparam int FLIT_HELD = 48;
   localparam int FLIT_FIRST_SET = 100;
 
   // In each round the last cluster has flits waiting on SNP (cluster 0 reads
   // its lines), RSP (CleanShared of lines nobody holds) and DAT (reads that miss)
-  // when it is fenced for a snoop that it leaves unanswered. It then joins
+  // when it is fenced for one snoop that it leaves unanswered while it
+  // answers the others. It then joins
   // again and runs random traffic with the others, which must complete
   // without a second fence: a credit lost at the fence would stall it.
   // Rounds repeat until a flit was stopped on every channel in the cycle in
@@ -317,6 +319,7 @@
     int        rounds;
     int        helper;
     int        tag;
+    int        missed;
     longint    start;
     int        tickets[$];
     int        owners [$];
@@ -330,7 +333,7 @@
     for (int c = 0; c < N_CLUSTERS; c++) begin
       cl[c].snoop_delay_min = 0;
       cl[c].snoop_delay_max = 0;
-      cl[c].cache_lines     = 3 * FLIT_LINES;
+      cl[c].cache_lines     = FLIT_HELD + 2 * FLIT_LINES;
       cl[c].max_outstanding = 2 * FLIT_LINES;
     end
     cl[fenced].snp_credits = 15;
@@ -345,27 +348,32 @@
       owners.delete();
 
       // Lines that the fenced cluster holds unique for the others to snoop
-      for (int i = 0; i < FLIT_LINES; i++) begin
+      for (int i = 0; i < FLIT_HELD; i++) begin
         do_request(fenced, REQ_READ_UNIQUE, line_at(FLIT_FIRST_SET + i, tag), END_DATA, GRANT_UC);
       end
       wait_quiet();
 
       // A short timeout, so that the fence falls while every stream runs.
       // The cluster's CleanShared requests and reads go first. Then its held
-      // lines are read, one a cycle in even rounds, and in odd rounds only
-      // three, so that the reads waiting on the cluster do not fill the
-      // tracker ahead of its own requests in a small build.
+      // lines are read one a cycle, and the snoop of one of the first reads
+      // goes unanswered.
       reg_write(REG_TIMEOUT, 32'd16 + 32'(8 * (rounds % 3)));
-      cl[fenced].missing_snoop_pct = 100;
       for (int i = 0; i < FLIT_LINES; i++) begin
         void'(cl[fenced].request(REQ_CLEAN_SHARED, line_at(FLIT_FIRST_SET + i, tag + 1)));
         if (i % 2 == 0) void'(cl[fenced].read_shared(line_at(FLIT_FIRST_SET + i, tag + 2)));
       end
       cycles(8 + rounds % 8);
-      for (int i = 0; i < (rounds % 2 == 0 ? FLIT_LINES : 3); i++) begin
+      missed = cl[fenced].faults_sent.exists("missing answer") ?
+          cl[fenced].faults_sent["missing answer"] : 0;
+      for (int i = 0; i < FLIT_HELD; i++) begin
         owners.push_back(helper);
         tickets.push_back(cl[helper].read_shared(line_at(FLIT_FIRST_SET + i, tag)));
-        cycles(rounds % 2 == 0 ? 1 : 10);
+        if (i == 2 + rounds % 6) cl[fenced].missing_snoop_pct = 100;
+        cycles(1);
+        if (cl[fenced].faults_sent.exists("missing answer") &&
+            cl[fenced].faults_sent["missing answer"] != missed) begin
+          cl[fenced].missing_snoop_pct = 0;
+        end
       end
       start = cycle;
       while (cl[fenced].fences == rounds) begin
@@ -384,8 +392,10 @@
 
       // Join again, clear the poison and run traffic on every cluster
       unfence_and_join(fenced);
-      for (int i = 0; i < FLIT_LINES; i++) begin
+      for (int i = 0; i < FLIT_HELD; i++) begin
         do_request(0, REQ_MAKE_INVALID, line_at(FLIT_FIRST_SET + i, tag), END_COMP);
+      end
+      for (int i = 0; i < FLIT_LINES; i++) begin
         if (i % 2 == 0) begin
           do_request(0, REQ_MAKE_INVALID, line_at(FLIT_FIRST_SET + i, tag + 2), END_COMP);
         end
