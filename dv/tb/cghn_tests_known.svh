@@ -296,7 +296,7 @@
           u_dut.fen_all_ack_next[c] === 1'b0) begin
         suppressed_rsp++;
       end
-      if (u_dut.u_rsp.g_cluster[c].u_datq.dbuf_rsp_rd_data_valid === 1'b1 &&
+      if (u_dut.u_rsp.g_cluster[c].u_datq.send_s1 === 1'b1 &&
           u_dut.fen_all_ack_next[c] === 1'b0) begin
         suppressed_dat++;
       end
