@@ -296,3 +296,121 @@ change, and the cases that were worked and held.
      - none
      - The miss gets error 10 naming the set, and no poison is dropped.
      - tb_cghn_sf (full table), lost_table_full
+
+4 Review of the release changes
+===============================
+
+The release adds an admission register between the cluster request FIFOs and
+the tracker, a DAT output stage that holds a beat for a missing credit, and
+fixes found by the seed sweep and by the rule tests. The admission register
+was worked through the cases below by its designer against the existing RTL,
+not by a second designer. The other rows are faults that a test showed, each
+with the test that failed before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 12 26 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A request admitted from the admission register in the pick or retire
+       cycle of the tail of its line. The hazard CAM runs in the admit cycle
+       against the entries of that cycle, so the register opens no window.
+     - none
+     - None needed.
+     - tb_cghn_tracker (case_retire_line, case_retire_retry,
+       case_retire_handover)
+   * - R2
+     - A request admitted in the retire cycle of a retirement on its set, or
+       of the scrub lock it parks behind.
+     - none
+     - None needed. The scrub case now starts its request in the scrub-end
+       cycle so that it still reaches the same admit cycles.
+     - tb_cghn_tracker (case_retire_set, case_retire_scrub),
+       case_hang_admit_wake
+   * - R3
+     - Two clusters' heads on one line in one cycle. The second is chosen in
+       the admit cycle of the first, enters one cycle later and links behind
+       it.
+     - none
+     - None needed.
+     - tb_cghn_tracker (case_stage_same_line)
+   * - R4
+     - A duplicate ID sent in the cycle after a request that the tracker took
+       straight from the flit register.
+     - none
+     - The ID is marked in use in the check cycle, so the duplicate gets the
+       duplicate-ID error.
+     - tb_cghn_ingress (duplicate ID behind a taken request),
+       dup_id_full_load
+   * - R5
+     - The requester loses coh_ack while its request waits in the admission
+       register. The request would be admitted after its cluster left
+       coherency, and a leave could end while it waited.
+     - wrong response
+     - The request is dropped in the first cycle its cluster is inactive,
+       and it counts as busy for a leave while it waits.
+     - tb_cghn_tracker (case_stage_fence), cghn_tracker_chk
+   * - R6
+     - Block reset while a request waits in the admission register.
+     - none
+     - The register is reset with the entries.
+     - tb_cghn_tracker (case_stage_reset)
+   * - R7
+     - Replays taken into the same register as new requests. A replay waits
+       behind a new request that waits for a free entry, while every entry
+       waits for the replay.
+     - hang (rejected design)
+     - Replays keep their own queue beside the register.
+     - tb_cghn_tracker (case_capacity, case_chain)
+   * - R8
+     - A ReadShared of a UQ line whose owner dropped it silently is granted
+       UC. If the new owner is fenced before its owner update reaches the
+       decide stage, normalization writes INV, and a later read is served
+       from stale memory without error 8.
+     - data corruption
+     - An update whose result is owned by a fenced cluster that it does not
+       clear skips normalization, so the entry stays poisoned.
+     - case_fence_owner_update, fault_fatal (min, seed 2)
+   * - R9
+     - A UQ or OW victim is chosen while its owner is not yet fenced, and
+       the back-invalidation is spawned in the fence cycle. The fenced owner
+       was masked out of the targets, so the victim was written INV instead
+       of poisoned.
+     - data corruption
+     - The back-invalidation keeps every holder that the decide stage saw.
+       A holder fenced since completes at once as timed out, which poisons
+       the victim.
+     - case_fence_victim_owner, fault_mix (default, seed 5)
+   * - R10
+     - Write-back data marked clean from the owner of an OW line was dropped
+       after the lookup had written SC, so memory stayed stale.
+     - data corruption
+     - The data is written to memory as if dirty (rule 17 of section 8.3 of
+       the interface specification).
+     - owner_clean_wb, rule_owner_clean_data
+   * - R11
+     - A leave ended while a snoop to the leaving cluster, decided before
+       the leave walk passed its set, was still unanswered. The snoop timed
+       out and poisoned a line that the cluster had dropped clean.
+     - wrong response
+     - A cluster stays busy while a tracker entry waits for its snoop
+       answer, so the leave waits for the answer.
+     - leave_snoop_pending
+   * - R12
+     - Memory error entries named cluster 0 whatever the requester.
+     - wrong log entry
+     - The tracker entry logs a read error with its requester, and a write
+       error names the cluster whose data was written.
+     - memory_error_cluster, rule_memory_error_cluster
+   * - R13
+     - DAT beats reached at most two clusters a cycle, because a data queue
+       read a beat only while it held a credit.
+     - performance
+     - A beat is read without a credit and held in the DAT output register
+       until the credit comes. A held beat is discarded at a fence.
+     - dat_credit_release, dat_held_fence
