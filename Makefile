@@ -59,6 +59,16 @@ list_missing = $(strip $(shell $(FLIST_MISSING) $1))
 # Files of a build and of the simulation list that are missing
 build_missing = $(call list_missing,$(LIST_$1) $(SIM_LIST))
 
+# Stop a target whose input files are missing
+# $(call require,label,missing files)
+define require
+	@missing="$(strip $2)"; \
+	if [ -n "$$missing" ]; then \
+	  echo "$1: FAILED, missing: $$missing"; \
+	  exit 1; \
+	fi
+endef
+
 # ============================================================================
 # Help
 # ============================================================================
@@ -89,13 +99,14 @@ help:
 
 MUTANT_TABLE   := dv/mutants.tsv
 
-# The test count is printed again last, so that it closes the output.
+# Every check runs in one make, so that the long model builds start at once
+# and a test that a mutant names runs once. The test count is printed again
+# last, so that it closes the output.
 ci:
 	@mkdir -p build; \
 	status=0; \
-	$(MAKE) --keep-going lint elab formal $(if $(call mutant_rows,ci),mutants-ci) \
-	  || status=1; \
-	$(MAKE) test 2>&1 | tee build/ci_test.log || status=1; \
+	$(MAKE) --keep-going lint elab formal test \
+	  $(if $(call mutant_rows,ci),mutants-ci) 2>&1 | tee build/ci_test.log || status=1; \
 	if ! $(MAKE) coverage-report; then \
 	  if $(KNOWN_NAMES) | grep -qx coverage; then \
 	    echo "coverage: below target, listed in $(KNOWN_FAIL) as a known issue"; \
@@ -162,11 +173,7 @@ lint: $(LINT_TARGETS)
 
 $(LINT_TARGETS): lint-%:
 	@mkdir -p $(LINT_DIR)
-	@missing="$(call build_missing,$*)"; \
-	if [ -n "$$missing" ]; then \
-	  echo "lint $*: FAILED, missing: $$missing"; \
-	  exit 1; \
-	fi
+	$(call require,lint $*,$(call build_missing,$*))
 	@sources="$(call build_defines,$*) -f $(SIM_LIST)"; \
 	status=0; \
 	$(VERILATOR) $(VL_LINT_FLAGS) --top-module $(TOP) $$sources \
@@ -219,6 +226,9 @@ run_test_name = $(firstword $(subst ., ,$1))
 run_build     = $(word 2,$(subst ., ,$1))
 run_seed      = $(word 3,$(subst ., ,$1))
 
+ALL_UNIT_TESTS := $(UNIT_TESTS)
+ALL_TOP_RUNS   := $(TOP_RUNS)
+
 ifneq ($(TEST),)
 UNIT_TESTS := $(filter $(TEST) $(addprefix tb_,$(TEST)),$(UNIT_TESTS))
 TOP_RUNS   := $(foreach run,$(TOP_RUNS),$(if $(filter $(TEST),$(run) \
@@ -227,6 +237,12 @@ endif
 
 UNIT_RESULTS := $(foreach sim,$(SIMS),$(UNIT_TESTS:%=$(TEST_DIR)/$(sim)/unit/%.result))
 TOP_RESULTS  := $(foreach sim,$(SIMS),$(TOP_RUNS:%=$(TEST_DIR)/$(sim)/top/%.result))
+
+# The largest builds take longest to build and run, so their runs are asked
+# for first and their models start building at once.
+COST_ORDER   := max mid default min
+ORDERED_TOP  := $(foreach build,$(COST_ORDER),$(foreach result,$(TOP_RESULTS),\
+                  $(if $(filter $(build),$(call run_build,$(notdir $(result)))),$(result))))
 
 # Verilator
 VL_DIR           := $(TEST_DIR)/verilator
@@ -286,23 +302,25 @@ define run_test
 	  "$${reason:--}" > $@
 endef
 
-# Build one Verilator model and write ok or the reason it failed.
-# $(call vl_build,top module,sources,lists)
-define vl_build
+# Build one model and write ok or the reason it failed into the .model file.
+# $(call model_build,build command,lists)
+define model_build
 	@mkdir -p $(@D)
-	@obj=$(@:.model=.obj); \
-	missing="$(call list_missing,$3)"; \
+	@missing="$(if $(strip $2),$(call list_missing,$2))"; \
 	if [ -n "$$missing" ]; then \
 	  echo "missing $$missing" > $@; \
-	elif env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	    timeout --kill-after=10 $(VL_BUILD_TIMEOUT) $(VERILATOR) \
-	    $(VL_TEST_FLAGS) --top-module $1 -Mdir $$obj -o $1 $2 \
-	    > $(@:.model=.build.log) 2>&1; then \
+	elif $1 > $(@:.model=.build.log) 2>&1; then \
 	  echo ok > $@; \
 	else \
 	  echo "build error, see $(@:.model=.build.log)" > $@; \
 	fi
 endef
+
+# Verilator runs its own make, outside this one's job slots.
+# $(call vl_build,top module,sources,lists)
+vl_build = $(call model_build,env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+             timeout --kill-after=10 $(VL_BUILD_TIMEOUT) $(VERILATOR) \
+             $(VL_TEST_FLAGS) --top-module $1 -Mdir $(@:.model=.obj) -o $1 $2,$3)
 
 # Parts of a top-level run, for the recipes below
 top_name  = $(call run_test_name,$*)
@@ -342,16 +360,9 @@ $(VL_DIR)/top/%.result: $(VL_DIR)/top/$$(call run_build,$$*).model FORCE
 	@mkdir -p $(VL_DIR)/coverage
 	$(call run_test,$(vl_top_run),TEST PASSED,$*,$(top_name),$<,)
 
-# Elaborate one four-state model and write ok or the reason it failed.
+# Elaborate one four-state model, to tell a build error from a failing test
 # $(call fs_build,top module,sources)
-define fs_build
-	@mkdir -p $(@D)
-	@if $(call SIM_ELAB,$1,$2) > $(@:.model=.build.log) 2>&1; then \
-	  echo ok > $@; \
-	else \
-	  echo "build error, see $(@:.model=.build.log)" > $@; \
-	fi
-endef
+fs_build = $(call model_build,$(call SIM_ELAB,$1,$2),)
 
 $(FS_DIR)/unit/%.model: FORCE
 	$(call fs_build,$*,-f $(call unit_list,$*))
@@ -369,13 +380,13 @@ $(FS_DIR)/top/%.result: $(FS_DIR)/top/$$(call run_build,$$*).model FORCE
 
 # Print every result and close with the counts. Known failures count apart,
 # and a result that is missing counts as failed.
-# $(call test_summary,result files,extra failure lines)
+# $(call test_summary,result files,extra failure line,prefix of the counts)
 define test_summary
 	@known=$$($(KNOWN_NAMES) || true); \
 	for result in $1; do \
 	  if [ -s $$result ]; then cat $$result; \
 	  else printf 'FAIL\t-\t-\t%s\t-\tcould not run\n' $$result; fi; \
-	done | awk -F'\t' -v known="$$known" -v extra='$2' ' \
+	done | awk -F'\t' -v known="$$known" -v extra='$2' -v prefix='$3' ' \
 	  BEGIN { split(known, names, " "); for (i in names) is_known[names[i]] = 1 } \
 	  { \
 	    label = ($$1 == "PASS") ? "pass" : "FAIL"; \
@@ -389,8 +400,8 @@ define test_summary
 	  } \
 	  END { \
 	    if (extra != "") { print "FAIL   " extra; failed++ } \
-	    printf "%d known failures\n", known_count; \
-	    printf "%d passed, %d failed\n", passed, failed; \
+	    printf "%s%d known failures\n", prefix, known_count; \
+	    printf "%s%d passed, %d failed\n", prefix, passed, failed; \
 	    exit (failed > 0) \
 	  }'
 endef
@@ -400,14 +411,14 @@ top_list_error = $(if $(TEST),$(if $(strip $(UNIT_TESTS)$(TOP_RUNS)),,no test ma
                    TEST=$(TEST)),$(if $(wildcard $(TOP_TESTS)),,$(TOP_TESTS) \
                    is missing))
 
-test: $(UNIT_RESULTS) $(TOP_RESULTS)
-	$(call test_summary,$^,$(top_list_error))
+test: $(ORDERED_TOP) $(UNIT_RESULTS)
+	$(call test_summary,$(UNIT_RESULTS) $(TOP_RESULTS),$(top_list_error))
 
 test-unit: $(UNIT_RESULTS)
 	$(call test_summary,$^,$(if $(TEST),$(top_list_error)))
 
-test-top: $(TOP_RESULTS)
-	$(call test_summary,$^,$(top_list_error))
+test-top: $(ORDERED_TOP)
+	$(call test_summary,$(TOP_RESULTS),$(top_list_error))
 
 # ============================================================================
 # Seed sweep
@@ -529,11 +540,7 @@ elab: $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(ELAB_DIR)
-	@missing="$(call list_missing,$(LIST_$*))"; \
-	if [ -n "$$missing" ]; then \
-	  echo "elab $*: FAILED, missing: $$missing"; \
-	  exit 1; \
-	fi
+	$(call require,elab $*,$(call list_missing,$(LIST_$*)))
 	@if $(call SYN_LINT,$(TOP),-f $(LIST_$*) $(MACRO_STUBS),$(MACROS)) \
 	    > $(ELAB_DIR)/$*.log 2>&1; then \
 	  echo "elab $*: clean"; \
@@ -576,13 +583,8 @@ synth_summary = awk ' \
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@missing="$(call list_missing,$(LIST_default)) \
-	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS))"; \
-	missing=$$(echo $$missing); \
-	if [ -n "$$missing" ]; then \
-	  echo "synth: FAILED, missing: $$missing"; \
-	  exit 1; \
-	fi
+	$(call require,synth,$(call list_missing,$(LIST_default)) \
+	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS)))
 	@echo "synth: $(TOP), log in $(SYNTH_DIR)/synth.log"
 	@$(call SYN_RUN,$(SYNTH_SETTINGS)) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n $(LOG_LINES) $(SYNTH_DIR)/synth.log; exit 1; }
@@ -754,23 +756,34 @@ mutant_tests = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
                  && ("$1" != "ci" || $$8 == "yes") && $$6 != "-" { print $$6 }' \
                  $(MUTANT_TABLE) 2>/dev/null | sort -u)
 
+# Four-state results of the tests that mutants name, and names that match
+# no test
+mutant_results = $(strip $(foreach name,$1,$(if $(filter $(name),$(ALL_UNIT_TESTS)),\
+                   $(FS_DIR)/unit/$(name).result,$(foreach run,$(ALL_TOP_RUNS),\
+                   $(if $(filter $(name),$(call run_test_name,$(run))),\
+                   $(FS_DIR)/top/$(run).result)))))
+mutant_unknown = $(strip $(foreach wanted,$1,$(if $(call mutant_results,$(wanted)),,$(wanted))))
+
 # Every test that a mutant names has to pass first, or a kill means nothing.
+# The named results are prerequisites, so a make that runs the tests as well
+# runs each of them once.
 # $(call run_mutants,rows,tests,summary options)
 define run_mutants
 	@if [ -z "$(strip $1)" ]; then \
 	  echo "mutants: no row to run in $(MUTANT_TABLE)"; exit 1; \
 	fi
-	@$(MAKE) test TEST="$(strip $2)" SIMS=$(MUTANT_SIM) \
+	$(call test_summary,$(call mutant_results,$2),$(if $(call mutant_unknown,$2),no test \
+	  matches $(call mutant_unknown,$2)),mutant tests: ) \
 	  || { echo "mutants: a named test fails on the design itself"; exit 1; }
 	@$(MAKE) $(patsubst %,$(MUTANT_DIR)/%.status,$1) || true
 	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_DIR=$(MUTANT_DIR) \
 	  scripts/mutant_run.sh --summary $3 $1
 endef
 
-mutants:
+mutants: $(call mutant_results,$(call mutant_tests,all))
 	$(call run_mutants,$(call mutant_rows,all),$(call mutant_tests,all),--record)
 
-mutants-ci:
+mutants-ci: $(call mutant_results,$(call mutant_tests,ci))
 	$(call run_mutants,$(call mutant_rows,ci),$(call mutant_tests,ci),)
 
 $(MUTANT_DIR)/%.status: FORCE
