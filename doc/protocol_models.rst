@@ -283,7 +283,9 @@ heavily loaded.
 ------------
 
 The pipeline model has one bank and one set, so it leaves out bank-aware
-admission, other banks and the init and fence walks. Replacement takes the
+admission, other banks and the init and fence walks. The admission register
+ahead of the tracker is folded into the wait in the request FIFO, because
+the hazard CAM still compares in the admit cycle. Replacement takes the
 first eligible way and ignores the touched bits and the round-robin pointer.
 The protocol table itself and the message timing are in the message model
 only. A UQ or OW victim is replaced at once, as an SC victim is, because its
