@@ -43,8 +43,9 @@ module cghn_sf_update
   // An update built before its owner was fenced reaches the entry after the
   // fence. The fence took the owner's line, so the entry stays owned with the
   // owner bit clear, as the fence walk leaves it, and is not normalized away.
-  assign owner_fenced = (changed.state inside {SF_UQ, SF_OW}) && update_fenced[changed.owner]
-      && !update_change.clear[changed.owner];
+  assign owner_fenced = (changed.state inside {SF_UQ, SF_OW}) && cl_bit(
+      update_fenced & ~update_change.clear, changed.owner
+  );
 
   cghn_sf_norm u_norm (
       .norm_entry_in (changed),
