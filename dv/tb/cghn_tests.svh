@@ -1579,6 +1579,7 @@
   `include "cghn_tests_verc.svh"
   `include "cghn_tests_known.svh"
   `include "cghn_tests_pres.svh"
+  `include "cghn_tests_rev.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1594,6 +1595,7 @@
       "axi_backpressure":    test_axi_backpressure();
       "credit_backpressure": test_credit_backpressure();
       "join_leave":          test_join_leave();
+      "leave_queued_write_back": test_leave_queued_write_back();
       "reset_mid_traffic":   test_reset_mid_traffic();
       "random_mix":          test_random_mix();
       "silent_cluster":      test_silent_cluster();
