@@ -1596,6 +1596,7 @@
       "credit_backpressure": test_credit_backpressure();
       "join_leave":          test_join_leave();
       "leave_queued_write_back": test_leave_queued_write_back();
+      "leave_register_write_back": test_leave_queued_write_back(1'b0);
       "reset_mid_traffic":   test_reset_mid_traffic();
       "random_mix":          test_random_mix();
       "silent_cluster":      test_silent_cluster();

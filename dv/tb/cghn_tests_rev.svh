@@ -13,7 +13,9 @@
   // data of a transaction it started before. The write-back waits in the
   // cluster's FIFO behind the admission register. The home must answer it
   // before coh_ack falls, and the line must read back with the stored data.
-  task automatic test_leave_queued_write_back();
+  // With queued low, the reads take exactly every request entry, and the
+  // write-back waits in the admission register instead.
+  task automatic test_leave_queued_write_back(bit queued = 1'b1);
     line_key_t dirty_line;
     int        leaver;
     int        fillers;
@@ -40,7 +42,7 @@
 
     // Every request entry taken by reads that wait for memory data
     u_mem.r_valid_pct = 0;
-    total = REQ_DEPTH + 2 + fillers;
+    total = queued ? REQ_DEPTH + 2 + fillers : REQ_DEPTH;
     for (int k = 0; k < total; k++) begin
       int owner;
       owner = survivor(k % fillers);
@@ -59,8 +61,8 @@
     cl[leaver].link = LINK_LEAVING;
     rm.unsettled_until = cycle + 64'd1_000_000;
     lowered = cycle;
-    $display("LEAVE_QUEUED coh_req of cluster %0d low at %0d, write-back ticket %0d", leaver,
-             lowered, wb_ticket);
+    $display("LEAVE_QUEUED coh_req of cluster %0d low at %0d, write-back ticket %0d, %s", leaver,
+             lowered, wb_ticket, queued ? "in the FIFO" : "in the admission register");
 
     // The walk ends long before this, and the write-back is still live
     limit = 4 * SF_SETS + 2000;
@@ -77,7 +79,7 @@
     // Memory data released, everything ends
     u_mem.r_valid_pct = 100;
     wait_done(leaver, wb_ticket);
-    expect_result(leaver, wb_ticket, END_COMP);
+    expect_result(leaver, wb_ticket, END_GRANT);
     wait_link_off(leaver);
     foreach (tickets[k]) wait_done(owners[k], tickets[k]);
     wait_idle(all_but(leaver));
