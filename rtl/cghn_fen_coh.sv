@@ -11,6 +11,7 @@ module cghn_fen_coh
     input  logic       sf_all_init_done,
     input  logic       fen_timeout,
     input  logic       trk_fen_busy,
+    input  logic       fen_own_busy,
     input  logic       fen_walk_done,
     input  logic       reg_fen_unfence,
     output coh_state_e fen_state_q,
@@ -26,6 +27,7 @@ module cghn_fen_coh
 
   coh_state_e              state_d;
   logic                    seen_low_q;
+  logic                    leave_walk_q;
   logic                    unfence_ok;
   logic       [IDLE_W-1:0] idle_cycles_q;
   logic                    idle_long;
@@ -60,7 +62,7 @@ module cghn_fen_coh
       COH_LEAVING: begin
         if (fen_timeout) begin
           state_d = COH_FENCED;
-        end else if (fen_walk_done && !trk_fen_busy) begin
+        end else if (leave_walk_q && fen_walk_done && !trk_fen_busy) begin
           state_d = COH_IDLE;
         end
       end
@@ -97,8 +99,22 @@ module cghn_fen_coh
 
   assign idle_long = idle_cycles_q == IDLE_W'(IDLE_MIN);
 
-  assign fen_leave_start = (fen_state_q == COH_JOINED) && (state_d == COH_LEAVING);
+  // The leave walk starts once the cluster's own requests have ended. A
+  // write-back that waits in the ingress or for a tracker entry keeps its
+  // ownership, so its dirty data is written and not taken for a non-owner's.
+  assign fen_leave_start = (fen_state_q == COH_LEAVING) && (state_d == COH_LEAVING)
+                        && !leave_walk_q && !fen_own_busy;
   assign fen_fence_start = (fen_state_q != COH_FENCED) && (state_d == COH_FENCED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_walk_q <= 1'b0;
+    end else if (fen_state_q != COH_LEAVING) begin
+      leave_walk_q <= 1'b0;
+    end else if (fen_leave_start) begin
+      leave_walk_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,6 +16,7 @@ module cghn_ing_req
     input  logic      fen_ing_active,
     input  logic      fen_ing_join,
     output logic      ing_trk_req_valid,
+    output logic      ing_fen_req_pending,
     output ing_req_t  ing_trk_req,
     input  logic      trk_ing_req_ready,
     output txid_t     ing_lookup_txn_s1,
@@ -140,11 +141,12 @@ module cghn_ing_req
       .count     (fifo_count)
   );
 
-  assign ing_trk_req_valid = (fifo_pop_valid && fen_ing_active) || bypass_s1;
-  assign ing_trk_req       = fifo_pop_valid ? fifo_pop_data : request_s1;
-  assign req_take          = ing_trk_req_valid && trk_ing_req_ready;
-  assign ing_set_valid_s1  = accept_s1;
-  assign ing_set_txn_s1    = flit_s1.txn_id;
+  assign ing_trk_req_valid   = (fifo_pop_valid && fen_ing_active) || bypass_s1;
+  assign ing_fen_req_pending = valid_s1 || fifo_pop_valid;
+  assign ing_trk_req         = fifo_pop_valid ? fifo_pop_data : request_s1;
+  assign req_take            = ing_trk_req_valid && trk_ing_req_ready;
+  assign ing_set_valid_s1    = accept_s1;
+  assign ing_set_txn_s1      = flit_s1.txn_id;
 
   // ==========================================================================
   // Credits
@@ -152,7 +154,7 @@ module cghn_ing_req
 
   // A refused request frees its credit at once. One sent without a credit
   // consumed none.
-  assign credit_return     = {req_take, refuse_s1 && (err_s1 != ERR_NO_CREDIT)};
+  assign credit_return       = {req_take, refuse_s1 && (err_s1 != ERR_NO_CREDIT)};
 
   cghn_ing_credit #(
       .CREDITS(REQ_CREDITS)

@@ -148,6 +148,8 @@ module cghn_top
   fence_walk_t                     fen_trk_walk;
   logic                            trk_fen_walk_ready;
   cl_vec_t                         trk_fen_busy;
+  cl_vec_t                         trk_fen_own_busy;
+  cl_vec_t                         ing_fen_req_pending;
   cl_vec_t                         trk_fen_timeout;
   logic                            scr_trk_probe_valid;
   set_t                            scr_trk_probe_set;
@@ -262,6 +264,7 @@ module cghn_top
       .fen_all_active (fen_all_active),
       .fen_all_join (fen_all_join),
       .ing_trk_req_valid (ing_trk_req_valid),
+      .ing_fen_req_pending (ing_fen_req_pending),
       .ing_trk_req (ing_trk_req),
       .trk_ing_req_ready (trk_ing_req_ready),
       .ing_rsp_err_valid (ing_rsp_err_valid),
@@ -342,6 +345,7 @@ module cghn_top
       .fen_trk_walk (fen_trk_walk),
       .trk_fen_walk_ready (trk_fen_walk_ready),
       .trk_fen_busy (trk_fen_busy),
+      .trk_fen_own_busy (trk_fen_own_busy),
       .trk_fen_timeout (trk_fen_timeout),
       .scr_trk_probe_valid (scr_trk_probe_valid),
       .scr_trk_probe_set (scr_trk_probe_set),
@@ -580,6 +584,8 @@ module cghn_top
       .trk_fen_timeout (trk_fen_timeout),
       .rsp_fen_timeout (rsp_fen_timeout),
       .trk_fen_busy (trk_fen_busy),
+      .trk_fen_own_busy (trk_fen_own_busy),
+      .ing_fen_req_pending (ing_fen_req_pending),
       .fen_trk_walk_valid (fen_trk_walk_valid),
       .fen_trk_walk (fen_trk_walk),
       .trk_fen_walk_ready (trk_fen_walk_ready),

@@ -60,6 +60,7 @@ module cghn_tracker
     input  fence_walk_t                 fen_trk_walk,
     output logic                        trk_fen_walk_ready,
     output cl_vec_t                     trk_fen_busy,
+    output cl_vec_t                     trk_fen_own_busy,
     output cl_vec_t                     trk_fen_timeout,
     input  logic                        scr_trk_probe_valid,
     input  set_t                        scr_trk_probe_set,
@@ -722,18 +723,26 @@ module cghn_tracker
   // admission register or a snoop to it still unanswered. A leave waits for
   // all three, so that a snoop decided before the leave walk passed its set
   // is answered rather than counted as timed out, which would poison a line
-  // that the cluster gave up cleanly.
+  // that the cluster gave up cleanly. The leave walk itself waits only for
+  // the cluster's own requests, so that a write-back still queued keeps its
+  // ownership until it is decided.
   always_comb begin
-    trk_fen_busy = stage_busy;
-    timeout_d    = '0;
+    trk_fen_own_busy = stage_busy;
+    timeout_d        = '0;
     for (int i = 0; i < TRK_DEPTH; i++) begin
       if (entry_requester_live[i]) begin
-        trk_fen_busy[entry_cluster[i]] = 1'b1;
+        trk_fen_own_busy[entry_cluster[i]] = 1'b1;
       end
-      trk_fen_busy = trk_fen_busy | entry_snoop_wait[i];
       if (entry_timeout[i]) begin
         timeout_d[entry_timeout_cluster[i]] = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    trk_fen_busy = trk_fen_own_busy;
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      trk_fen_busy = trk_fen_busy | entry_snoop_wait[i];
     end
   end
 

@@ -26,6 +26,8 @@ module tb_cghn_fence;
   cl_vec_t                     trk_fen_timeout;
   cl_vec_t                     rsp_fen_timeout;
   cl_vec_t                     trk_fen_busy;
+  cl_vec_t                     trk_fen_own_busy;
+  cl_vec_t                     ing_fen_req_pending;
   logic                        fen_trk_walk_valid;
   fence_walk_t                 fen_trk_walk;
   logic                        trk_fen_walk_ready;
@@ -69,6 +71,8 @@ module tb_cghn_fence;
       .trk_fen_timeout        (trk_fen_timeout),
       .rsp_fen_timeout        (rsp_fen_timeout),
       .trk_fen_busy           (trk_fen_busy),
+      .trk_fen_own_busy       (trk_fen_own_busy),
+      .ing_fen_req_pending    (ing_fen_req_pending),
       .fen_trk_walk_valid     (fen_trk_walk_valid),
       .fen_trk_walk           (fen_trk_walk),
       .trk_fen_walk_ready     (trk_fen_walk_ready),
@@ -241,6 +245,8 @@ module tb_cghn_fence;
     trk_fen_timeout         = '0;
     rsp_fen_timeout         = '0;
     trk_fen_busy            = '0;
+    trk_fen_own_busy        = '0;
+    ing_fen_req_pending     = '0;
     trk_fen_walk_ready      = 1'b1;
     reg_fen_unfence_valid   = 1'b0;
     reg_fen_unfence_cluster = '0;
@@ -287,11 +293,26 @@ module tb_cghn_fence;
       fail($sformatf("join: %0d and %0d join pulses", joins[0], joins[1]));
     end
 
-    // Leave: the walk clears without poison, then coh_ack drops once idle
-    trk_fen_busy[0]  = 1'b1;
-    cl_hn_coh_req[0] = 1'b0;
+    // Leave: the walk waits for the cluster's own requests and clears
+    // without poison, then coh_ack drops once idle
+    walk_ops               = 0;
+    trk_fen_busy[0]        = 1'b1;
+    trk_fen_own_busy[0]    = 1'b1;
+    cl_hn_coh_req[0]       = 1'b0;
     cycles(2);
     expect_state(0, COH_LEAVING, "leave");
+    cycles(10);
+    if (fen_reg_walk_busy || walk_ops != 0) begin
+      fail("leave walk started while a request of the cluster was live");
+    end
+    trk_fen_own_busy[0]    = 1'b0;
+    ing_fen_req_pending[0] = 1'b1;
+    cycles(10);
+    if (fen_reg_walk_busy || walk_ops != 0) begin
+      fail("leave walk started while a request of the cluster was queued");
+    end
+    ing_fen_req_pending[0] = 1'b0;
+    cycles(2);
     wait_walk_done();
     if (walk_ops != SF_SETS || walk_poison || walk_mask != cl_vec_t'(1) || !walk_order_ok) begin
       fail($sformatf("leave walk: %0d ops, poison %0b, mask %0h", walk_ops, walk_poison, walk_mask
