@@ -691,9 +691,12 @@ A cluster joins and leaves coherency with a four-phase handshake. It raises
 snoop filter is initialized and the cluster is not fenced. The home then
 grants the upstream credits, and the cluster grants its downstream credits.
 To leave, the cluster writes back its dirty lines, drops its clean lines and
-lowers ``coh_req``. The home clears the cluster's presence bits with a walk
-of every set, waits for its live transactions to end and for every snoop
-sent to it to be answered, and then lowers ``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
+lowers ``coh_req``. The home waits until every request that the cluster
+sent has ended, including those still queued in the ingress, so that a
+write-back sent before ``coh_req`` fell is decided while the cluster still
+owns its line. It then clears the cluster's presence bits with a walk of
+every set, waits for every snoop sent to it to be answered, and lowers
+``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
 so that requests of the old session have left the home's buffers. The cluster may send nothing after ``coh_req`` falls except
 responses to snoops, CompAck and write data of transactions it started
 before.
