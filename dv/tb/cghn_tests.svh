@@ -1645,6 +1645,7 @@
       "snoop_wait_ports":              test_snoop_wait_ports();
       "leave_snoop_pending":           test_leave_snoop_pending();
       "dat_credit_release":            test_dat_credit_release();
+      "dat_held_fence":                test_dat_held_fence();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

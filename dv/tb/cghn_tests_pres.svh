@@ -63,3 +63,73 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Held DAT beat at a fence
+  // ==========================================================================
+
+  // The last cluster grants one DAT credit and keeps it back after the first
+  // beat of a read, so the second beat waits in the output stage until the
+  // credit wait times out. The held beat is discarded at the fence, the read
+  // ends, another cluster reads the line, and the cluster joins again.
+  task automatic test_dat_held_fence();
+    int        fenced;
+    int        reader;
+    int        ticket;
+    int        state;
+    longint    start;
+    line_key_t line;
+    need_clusters(2);
+    fenced = last_cluster();
+    reader = survivor(0);
+    make_pool(3, 8);
+    cl[fenced].dat_credits = 1;
+    join_clusters(CL_ALL);
+    start = cycle;
+    while (cl[fenced].dat_owed != 0 || cl[fenced].rsp_owed != 0 || cl[fenced].snp_owed != 0) begin
+      cycles(1);
+      if (cycle - start > 1000) fail("downstream credits not granted after 1000 cycles");
+    end
+    reg_write(REG_TIMEOUT, 32'd64);
+    cl[fenced].credit_pct = 0;
+    line = line_at(500, 1);
+    ticket = cl[fenced].read_shared(line);
+
+`ifndef CGHN_GATES
+    start = cycle;
+    while (u_dut.u_rsp.g_cluster[N_CLUSTERS-1].u_datq.held_q !== 1'b1) begin
+      cycles(1);
+      if (cycle - start > 1000) fail("second beat not held in the output stage");
+    end
+`endif
+
+    start = cycle;
+    while (cl[fenced].fences == 0) begin
+      cycles(1);
+      if (cycle - start > 4096) fail("cluster that keeps its DAT credit not fenced");
+    end
+    $display("FENCE_CYCLES %0d", cl[fenced].fence_cycle - start);
+    reg_write(REG_TIMEOUT, 32'd1024);
+    wait_quiet();
+    check_syndrome_source(SYN_TIMEOUT, fenced);
+
+    // Another cluster reads the line
+    ticket = cl[reader].read_shared(line);
+    wait_done(reader, ticket);
+
+    // Software unfences the cluster, which joins again with its credits back
+    cl[fenced].credit_pct = 100;
+    start = cycle;
+    do begin
+      reg_write(REG_UNFENCE, 32'(fenced));
+      read_coh_state(fenced, state);
+      if (state == COH_FIELD_IDLE) break;
+      if (state != COH_FIELD_FENCED) fail($sformatf("fenced cluster in coherency state %0d", state));
+      cycles(100);
+    end while (cycle - start < 100000);
+    join_clusters(1 << fenced);
+    for (int c = 0; c < N_CLUSTERS; c++) cl[c].start_random(200);
+    wait_idle(CL_ALL);
+    wait_quiet();
+    pass();
+  endtask
