@@ -303,9 +303,10 @@ change, and the cases that were worked and held.
 The release adds an admission register between the cluster request FIFOs and
 the tracker, a DAT output stage that holds a beat for a missing credit, and
 fixes found by the seed sweep and by the rule tests. The admission register
-was worked through the cases below by its designer against the existing RTL,
-not by a second designer. The other rows are faults that a test showed, each
-with the test that failed before its fix.
+was worked through rows R1 to R7 by its designer, then read against the RTL
+by a second designer, who worked rows R14 to R19 and found the two leave
+faults. The other rows are faults that a test showed, each with the test
+that failed before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -414,3 +415,47 @@ with the test that failed before its fix.
      - A beat is read without a credit and held in the DAT output register
        until the credit comes. A held beat is discarded at a fence.
      - dat_credit_release, dat_held_fence
+   * - R14
+     - A cluster leaves with a WriteBack still queued in its request FIFO
+       while the tracker is full. The walk ends and coh_ack falls with the
+       WriteBack unanswered, and the FIFO then drops it with its dirty data.
+     - data corruption
+     - The leave walk starts only once every request of the cluster, in the
+       ingress, the admission register or the tracker, has ended.
+     - leave_queued_write_back, tb_cghn_fence, cghn_fence_chk
+   * - R15
+     - A cluster leaves with a WriteBack waiting in the admission register.
+       The walk clears the cluster as owner first, so the WriteBack is
+       decided as for INV and its dirty data is dropped as a non-owner's.
+     - data corruption
+     - As R14, and section 10 of the interface specification states the
+       order.
+     - leave_register_write_back
+   * - R16
+     - A request in the admission register and a replay of its line in the
+       same or the next cycle.
+     - none
+     - None needed. A new request is not admitted while a replay is queued,
+       and either order links the later one behind the earlier.
+     - cghn_tracker_chk, tb_cghn_tracker (case_retire_line, case_chain)
+   * - R17
+     - A request waits in the register with the tracker full while the tail
+       of its line retires.
+     - none
+     - None needed. It is admitted two cycles after the retirement and
+       looks the line up after the tail's update.
+     - tb_cghn_tracker (case_retire_line)
+   * - R18
+     - The check-cycle bypass against a FIFO that has just become non-empty,
+       and a request and a WriteBack of one line from one cluster.
+     - none
+     - None needed. A request offered with a non-empty FIFO is pushed
+       behind it, so the order per cluster holds.
+     - formal cghn_ingress, tb_cghn_ingress (test_random)
+   * - R19
+     - A scrub probe or MakeInvalid of the line, a fence with a quick
+       rejoin, or the REQ credit, while a request waits in the register.
+     - none
+     - None needed. The credit returns once at the take into the register,
+       and a dropped request returns none.
+     - tb_cghn_tracker (case_stage_fence), scrub tests, fence tests
