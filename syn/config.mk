@@ -25,7 +25,7 @@ CGHN_MACROS                = fakeram7_256x256 fakeram_512x8 fakeregfile_64x64
 
 export ADDITIONAL_LEFS     = $(CGHN_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS     = $(CGHN_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
-export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACE_HALO    = 6 6
 export GDS_ALLOW_EMPTY     = fake.*
 
 # ----------------------------------------------------------------------------
@@ -45,7 +45,7 @@ export HOLD_SLACK_MARGIN   = 20
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
-export CORE_UTILIZATION    = 45
+export CORE_UTILIZATION    = 35
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
