@@ -506,6 +506,41 @@ Test                             Stimulus and check                             
 ``case_sfpipe_move_claim``       a read of a poisoned line of a set sent with a miss that     8.3, 11
                                  moves a way of the set into the lost-line table, one
                                  round per set. The read gets error 8 every time.
+``dat_credit_release``           every cluster grants one DAT credit and holds its return     5.3
+                                 back, then all return in one cycle: the held second beats
+                                 leave together, six clusters in one cycle
+``dat_held_fence``               the last cluster keeps its one DAT credit back until the     9.3, 9.4
+                                 credit wait fences it: the held beat is dropped, another
+                                 cluster reads the line, and the cluster rejoins and runs
+                                 traffic
+``case_fence_owner_update``      a requester reads lines whose owner dropped them silently,   9.4
+                                 back to back, until it is fenced for a missed snoop: a
+                                 later read gets error 8
+``case_fence_victim_owner``      other clusters miss in sets whose every way the faulty       8.4, 9.4
+                                 cluster holds E, until its fence: each owned victim is
+                                 poisoned
+``owner_clean_wb``               the owner of an OW line sends write-back data marked clean:  8.3
+                                 one memory write, nothing logged
+``memory_error_cluster``         read error of the last cluster, write-back error of cluster  13.1
+                                 1 and a flush error of a snooped owner: each entry names
+                                 that cluster
+``fence_before_ack``             a requester with a unique grant withholds CompAck and is     9.4
+                                 fenced for it: the line is poisoned
+``fence_after_ack``              a requester with a unique grant sends CompAck and is fenced  9.4
+                                 for another snoop: the line is poisoned
+``fence_flits_rejoin``           fences with flits waiting on SNP, RSP and DAT until a flit   9.4, 10
+                                 is stopped in the fence cycle on each, then rejoin and
+                                 random traffic with no second fence
+``snoop_wait_ports``             the bound of 7.4 checked from the REQ flit to the SNP flit   7.4
+                                 at the ports
+``leave_snoop_pending``          a cluster leaves while a snoop to it is unanswered: coh_ack  10
+                                 stays high until the answer, and no healthy read gets error
+                                 8
+``leave_queued_write_back``      a cluster leaves with a WriteBack queued in its request      10
+                                 FIFO behind a full tracker: the WriteBack is answered
+                                 before coh_ack falls and its data is written
+``leave_register_write_back``    a cluster leaves with a WriteBack in the admission           10
+                                 register: its data is written, and a later read returns it
 ===============================  ===========================================================  ==============
 
 The cluster model has three knobs for these tests: ``wb_data_invalid`` and
