@@ -253,20 +253,15 @@ VL_UNIT_SEED     := 1
 # The per-cycle code of a model is optimised for size, as Verilator builds
 # it by default, because unoptimised the largest build runs past the test
 # limit. The run-once code (initial values and coverage set-up) is nearly
-# half of the C++ and is left unoptimised to keep the build short, and so
-# is any file past VL_BIG_CPP: the test sequences of the top-level
-# testbench make one function of some 30 MB, which the compiler takes tens
-# of minutes to optimise. Such a file cannot take the optimised header
-# image, so the per-cycle files are compiled without it.
+# half of the C++ and is left unoptimised to keep the build short.
 VL_OPT_FAST      ?= -Os
 VL_OPT_SLOW      ?= -O0
 VL_OPT_GLOBAL    ?= -Os
-VL_BIG_CPP       ?= 8M
 VL_TEST_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps \
                     -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VL_BUILD_JOBS) \
-                    -MAKEFLAGS "OPT_FAST='\$$(if \$$(shell find \$$< -size +$(VL_BIG_CPP)),$(VL_OPT_SLOW),$(VL_OPT_FAST))' \
-                    VK_PCH_I_FAST= OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT_GLOBAL)"
+                    -MAKEFLAGS 'OPT_FAST=$(VL_OPT_FAST) OPT_SLOW=$(VL_OPT_SLOW) \
+                    OPT_GLOBAL=$(VL_OPT_GLOBAL)'
 
 vl_run_flags      = +verilator+seed+$1 +verilator+rand+reset+2 \
                     +verilator+coverage+file+$(VL_DIR)/coverage/$2.dat
