@@ -45,7 +45,10 @@ ways) with presence vectors and MOESI owner tracking for six clusters, holds
 - Ingress checks of parity, opcode, address, duplicate IDs and credits, each
   answered with an error response and a syndrome log entry.
 - A tracker of 64 entries with an address-hazard CAM, per-line ordering, a
-  replay queue and a two-cycle retirement.
+  replay queue, a two-cycle retirement and an admission register that picks
+  the next cluster's request a cycle ahead.
+- DAT beats read ahead of their credit and held in the output register, so
+  clusters whose credits return together are served in one cycle.
 - Snoops issued per target, so that a cluster that holds back its SNP
   credits delays no snoop to another cluster, with the credit wait and the
   answer wait timed apart.
@@ -108,35 +111,49 @@ listed as a known failure.
 ## Release 1.0
 
 This release adds the lost-line table, per-target snoops, the two-cycle
-retirement, the snoop filter's decision register and the reset synchronizer,
-and closes the victim hang. The figures below were measured on the release
-design, except where the notes under the table say otherwise, and each names
-the make target that measured it. `doc/known_issues.rst` lists every miss.
+retirement, the snoop filter's decision register, the admission register
+ahead of the tracker, the DAT output stage that holds a beat for a missing
+credit, and the reset synchronizer. It closes the victim hang, two losses of
+poison at a fence, the loss of a write-back queued at a leave and the
+timing of the admission path. Each figure below names the make target that
+measured it. `make measure`, `make synth`, `make pnr` and `make gates` ran
+on the release RTL (seed 1 for the simulations). `doc/known_issues.rst`
+lists every miss and open weakness.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Miss latency, REQ to `arvalid` | 6 cycles | 5 cycles | `make measure` (`miss_latency`) |
-| Data path throughput, six clusters, 40-cycle memory | 0.425 lines per cycle | 0.586 lines per cycle | `make measure` (`throughput`) |
-| Stale presence bits, 2,048-line caches, 30% silent drops, probe every 16 cycles | under 10% | 8.29% | `make measure` (`stale_bits`) |
+| Data path throughput, six clusters, 40-cycle memory | 0.425 lines per cycle | 0.582 lines per cycle | `make measure` (`throughput`) |
+| Stale presence bits, 2,048-line caches, 30% silent drops, probe every 16 cycles | under 10% | 8.22% | `make measure` (`stale_bits`) |
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
-| Healthy snoop wait beside a cluster without SNP credits | bound of section 7.4 | 4 cycles, slack 0 | `make test` (`snoop_wait`) |
-| Worst setup slack at 333 MHz, slow corner | 0 ps or more | -225.5 ps (missed) | `make synth` |
-| Cells at the default build | | 261,228 | `make synth` |
-| Layout, 16-entry tracker: setup slack slow and fast corner | 0 ps or more | 496.6 ps and 1,267.5 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack slow and fast corner | 0 ps or more | 88.2 ps and 12.6 ps | `make pnr` |
+| Healthy snoop wait beside a cluster short of SNP credits | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
+| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +114.4 ps | `make synth` |
+| Cells at the default build | | 265,293 | `make synth` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 776.7 ps and 1,313.4 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 71.4 ps and 16.3 ps | `make pnr` |
 | Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
-| Synthesized netlist equal to RTL | proved | no answer in 1,500 s (missed) | `make pnr` |
+| Synthesized netlist equal to RTL | proved | proved | `make pnr` |
 | Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
-| Mutants killed | 30 of 30 | 27 of 27 (three rows left the table, see known issues) | `make mutants-ci` (run by `make ci`) |
-| Line and branch coverage | 90% | 99.3% and 98.7% | `make coverage-report` (run by `make ci`) |
-| Cover points hit | 50 of 50 | 49 of 50 (missed) | `make coverage-report` (run by `make ci`) |
+| Mutants killed | every row | 38 of 39 (m32 survives) | `make mutants`, CI rows by `make mutants-ci` |
+| Line and branch coverage | 90% | 99.4% and 97.7% | `make coverage-report` (run by `make ci`) |
+| Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report` (run by `make ci`) |
 
-The four figures of `make measure` come from the four-state simulator on
-the release design, seed 1. The layout, `make gates` and the
-equivalence figures were measured on the design before the final merges of
-the tracker and snoop engine, and were not run again. `make regress` was run
-at the min and default builds (90 of 90 runs passed) before the final
-merges, and its fault tests at the min build after them, where
-`fault_fatal` seed 3 ends with a stale memory line (listed in
-`doc/known_issues.rst`). It was not run at the mid and max builds.
+The proof of the synthesized netlist takes the reset synchronizer apart:
+it is proved alone, and the design is proved with it and the RAM macros as
+boxes compared at their pins. The layout meets hold after 93,140 hold
+buffers (see the known issues).
+
+`make regress` ran in the four-state simulator on the release RTL: 80 of
+80 runs at the min build and 90 of 90 at the default build (seeds 1 to 10 of
+every test), and 71 of 72 at the max build (seeds 3 to 10). The failing run,
+`fault_mix` seed 10 at the max build, is a fault of the reference model and
+is listed. The mid build (seeds 1 to 10) and seeds 1 and 2 at the max build
+passed on the design before the last tracker change. No sweep ran in
+Verilator.
+
+The last `make ci` on a clean clone took 41 minutes, against the half-hour
+aim. The Verilator builds of the four top-level models and their runs at the
+max build take most of it, and seven runs at the max build pass in the
+four-state simulator but run past the 300 s limit in Verilator
+(`doc/known_issues.rst`).
