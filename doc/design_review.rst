@@ -169,14 +169,14 @@ Four changes made for timing closure and fault containment altered the
 architecture: the tracker's two-cycle retirement, the snoop filter's
 decision register and victim order, snoops issued per target with a
 free-running scrub interval, and the lost-line table. Before their RTL was
-written, each was read against the existing RTL by a designer of another
-unit, who worked concrete cases through it (requests admitted or replayed in
+written, each was read against the existing RTL from the side of another
+unit, and concrete cases were worked through it (requests admitted or replayed in
 the cycle of a retirement, a successor linked to a retiring tail, a pinned
 way handed over while a lookup of its set is in the pipe, credits returned
 while snoops wait, a full table, a fence or MakeInvalid in the middle of a
 move, reset in the middle). The rows below list the faults shown, including
-those that the designers found in the existing design while preparing the
-change, and the cases that were worked and held.
+those found in the existing design while the change was prepared, and the
+cases that were worked and held.
 
 .. list-table::
    :header-rows: 1
@@ -302,10 +302,9 @@ change, and the cases that were worked and held.
 
 The release adds an admission register between the cluster request FIFOs and
 the tracker, a DAT output stage that holds a beat for a missing credit, and
-fixes found by the seed sweep and by the rule tests. The admission register
-was worked through rows R1 to R7 by its designer, then read against the RTL
-by a second designer, who worked rows R14 to R19 and found the two leave
-faults. The other rows are faults that a test showed, each with the test
+fixes found by the seed sweep and by the rule tests. Rows R1 to R7 were
+worked against the admission register as it was written. A second, separate
+reading of its RTL worked rows R14 to R19 and found the two leave faults. The other rows are faults that a test showed, each with the test
 that failed before its fix.
 
 .. list-table::
