@@ -390,10 +390,39 @@ request accepted before t0 has ended at the ports by cycle t0-16 (its final
 response sent and its CompAck or write data accepted), except one that waits
 only for SNP credits, snoop answers or snoop data of a cluster other than H.
 From cycle t0-16 to t1 no other REQ flit is accepted, no AXI4 transfer takes
-place, the scrubber is disabled and ``STATUS.WALK_BUSY`` is low. Under other
-traffic a request also waits for admission and for snoop filter slots, and
-for an earlier transaction of its line or a scrub query of its set, which
-can in turn wait for the cluster that it snoops (section 11).
+place, the scrubber is disabled and ``STATUS.WALK_BUSY`` is low.
+
+Under traffic a request also waits for admission, for snoop filter slots and
+internal entries, and for an earlier transaction of its line or a scrub
+query of its set, which can in turn wait for the cluster that it snoops
+(section 11). Admission, snoop filter slots and internal entries are shared
+by the requests of every cluster and are not seen at the ports of H or on
+the request's line, so no bound made of such terms holds under traffic.
+What is required instead is that a cluster W that keeps its SNP credits
+back, or returns them slowly, does not lengthen the snoop waits of the other
+clusters. The rule covers requests for lines of sets in which W holds no
+line. A request that allocates in a set where the victim is held by W waits
+for W's answer to the back-invalidation (section 8.4), and it is not
+covered.
+
+The rule compares the waits under the same traffic, once with W returning
+every SNP credit at once and once with W keeping its credits back in
+stretches that each end before its credit timeout (section 9.3), so that W
+is never fenced.
+Over all snoops to clusters other than W, with each wait t1 - t0 counted as
+above, the run with the stretches must meet the limits below.
+
+=========================  ===================================================
+Figure                     Limit
+=========================  ===================================================
+mean wait                  the mean without the stretches plus N_CLUSTERS
+                           cycles
+99th percentile of wait    the 99th percentile without the stretches plus
+                           4 x N_CLUSTERS cycles
+=========================  ===================================================
+
+The margin of the mean is one turn of the admission arbiter, and that of the
+99th percentile is one turn for each of the requester's REQ credits.
 
 8 Home protocol
 ===============

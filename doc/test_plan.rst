@@ -533,6 +533,13 @@ Test                             Stimulus and check                             
                                  random traffic with no second fence
 ``snoop_wait_ports``             the bound of 7.4 checked from the REQ flit to the SNP flit   7.4
                                  at the ports
+``snoop_withhold_traffic``       one cluster keeps its SNP credits back in stretches of 256   7.4, 9.3
+                                 to 640 cycles while the others run the random mix on lines
+                                 of sets that it never uses. Phases with and without the
+                                 stretches alternate on the same pools and operation counts,
+                                 and the snoop waits of the other clusters must meet the
+                                 limits of 7.4. No cluster is fenced. Default and mid
+                                 builds, since the min build has two clusters.
 ``leave_snoop_pending``          a cluster leaves while a snoop to it is unanswered: coh_ack  10
                                  stays high until the answer, and no healthy read gets error
                                  8
