@@ -147,6 +147,9 @@ module tb_cghn_tracker_env
   // Logs
   int           lookup_count          [    line_t];
   int           lookup_cycle          [    line_t];
+  int           retry_cycle           [    line_t];
+  int           scrub_spawn_cycle;
+  trk_t         scrub_spawn_idx;
   int           admit_log             [         $];
   int           write_count;
   int           flush_count;
@@ -167,6 +170,11 @@ module tb_cghn_tracker_env
   logic         handover_q;
   trk_t         handover_idx_q;
   way_t         handover_way_q;
+
+  // Outputs that name one watched line, counted while the watch is on
+  logic         watch_on;
+  line_t        watch_line;
+  int           watch_count;
 
   // Pipeline of the snoop filter model
   logic         op_pending;
@@ -581,6 +589,9 @@ module tb_cghn_tracker_env
             decide(op_pending_data, dec);
             sf_trk_dec_valid <= 1'b1;
             sf_trk_dec       <= dec;
+            if (dec.result == DEC_RETRY) begin
+              retry_cycle[op_pending_data.line] = cycle;
+            end
             if (dec.result == DEC_GO && dec.mem_read) begin
               schedule(EV_RD_DONE, rand_range(4, 12), int'(dec.trk_idx), 0, (rresp_error.exists(
                        op_pending_data.line) && rresp_error[op_pending_data.line]) ? 1 : 0);
@@ -627,12 +638,36 @@ module tb_cghn_tracker_env
             scrub.holders[0] = cl_vec_t'(1);
             sf_trk_scrub_valid <= trk_sf_int_valid;
             sf_trk_scrub <= scrub;
+            scrub_spawn_cycle = cycle;
+            scrub_spawn_idx   = trk_sf_int_idx;
           end
           default: begin
           end
         endcase
       end
       spawn_last = spawned;
+
+      // Watched line at the unit's outputs
+      if (watch_on) begin
+        if (trk_sf_op_valid && (trk_sf_op.kind == OP_LOOKUP) && (trk_sf_op.line == watch_line)) begin
+          watch_count++;
+        end
+        if (trk_snp_req_valid && (trk_snp_req.line == watch_line)) begin
+          watch_count++;
+        end
+        if (trk_mem_rd_valid && (trk_mem_rd.line == watch_line)) begin
+          watch_count++;
+        end
+        if (trk_mem_wr_valid && (trk_mem_wr.line == watch_line)) begin
+          watch_count++;
+        end
+        if (trk_mem_flush_valid && (trk_mem_flush.line == watch_line)) begin
+          watch_count++;
+        end
+        if (trk_rsp_req_valid && (entry_line[trk_rsp_req.trk_idx] == watch_line)) begin
+          watch_count++;
+        end
+      end
 
       // Issue stage
       op_pending = trk_sf_op_valid;
@@ -1906,6 +1941,139 @@ module tb_cghn_tracker_env
     end
   endtask
 
+  task automatic case_retry_scrub();
+    line_t line_free;
+    line_t line_locked;
+    line_t burst_line [10];
+    int    burst_cycle[10];
+    int    retire_before;
+    int    done_cycle;
+    int    first;
+    int    last;
+
+    // A retry with no claimer and no scrub lock goes straight to the replay
+    // queue. No entry retires meanwhile, so a parked entry would never wake.
+    line_free = make_line(220, 1960);
+    force_result[line_free].push_back(DEC_RETRY);
+    retire_before = last_retire_cycle;
+    send(1, REQ_READ_SHARED, line_free);
+    for (int waited = 0; waited < 30; waited++) begin
+      @(negedge clk);
+      if (lookup_count.exists(line_free) && (lookup_count[line_free] == 2)) begin
+        break;
+      end
+    end
+    if (last_retire_cycle != retire_before) begin
+      fail("retry with no lock: an entry retired before the replay");
+    end
+    if (!retry_cycle.exists(line_free)) begin
+      fail("retry with no lock: the lookup was not retried");
+    end else if (!lookup_count.exists(line_free) || (lookup_count[line_free] != 2)) begin
+      fail("retry with no lock: no second lookup within 30 cycles");
+    end else if (lookup_cycle[line_free] > retry_cycle[line_free] + 8) begin
+      fail($sformatf(
+           "retry with no lock: replayed %0d cycles after the retry, expected 8 at most",
+           lookup_cycle[line_free] - retry_cycle[line_free]
+           ));
+    end
+    wait_idle("retry with no lock");
+    force_result.delete(line_free);
+
+    // The probe is taken in the first cycle, with the admission register
+    // empty, and the lookup follows two cycles later, before the scrub entry
+    // is written. The lookup is then retried behind the probe's set claim and
+    // finds the lock at its retry resolution.
+    line_locked = make_line(221, 1961);
+    force_result[line_locked].push_back(DEC_RETRY);
+    scrub_spawn_cycle = 0;
+    probe_taken = 1'b0;
+    scr_trk_probe_valid = 1'b1;
+    scr_trk_probe_set = line_set(line_locked);
+    send(3, REQ_READ_SHARED, line_locked);
+    @(negedge clk);
+    scr_trk_probe_valid = 1'b0;
+    if (!probe_taken) begin
+      fail("retry behind a scrub lock: probe not taken in its first cycle");
+    end
+
+    // Requests of other sets, admitted back to back across the retry
+    for (int n = 0; n < 10; n++) begin
+      burst_line[n] = make_line(222 + n, 1962 + n);
+      send((n % 2 == 0) ? 0 : 4, REQ_READ_SHARED, burst_line[n]);
+    end
+    for (int waited = 0; waited < 10; waited++) begin
+      @(negedge clk);
+      if (retry_cycle.exists(line_locked)) begin
+        break;
+      end
+    end
+    if (!retry_cycle.exists(line_locked)) begin
+      fail("retry behind a scrub lock: the lookup was not retried");
+    end else if ((scrub_spawn_cycle == 0) || (scrub_spawn_cycle >= retry_cycle[line_locked])) begin
+      fail("retry behind a scrub lock: the lock was not live at the retry");
+    end
+
+    // The retried entry stays parked while the lock holds
+    watch_on    = 1'b1;
+    watch_line  = line_locked;
+    watch_count = 0;
+    repeat (40) @(negedge clk);
+    watch_on = 1'b0;
+    if (watch_count != 0) begin
+      fail($sformatf("retry behind a scrub lock: %0d outputs for the line while parked", watch_count
+           ));
+    end
+    if (lookup_count[line_locked] != 1) begin
+      fail($sformatf(
+           "retry behind a scrub lock: %0d lookups while locked, expected 1",
+           lookup_count[line_locked]
+           ));
+    end
+
+    // A parked entry is not in the replay queue, so it takes no admission
+    // slot from the requests waiting in the admission register
+    foreach (burst_line[n]) begin
+      burst_cycle[n] = lookup_cycle.exists(burst_line[n]) ? lookup_cycle[burst_line[n]] : -1;
+    end
+    first = burst_cycle[0];
+    last  = burst_cycle[0];
+    foreach (burst_cycle[n]) begin
+      if (burst_cycle[n] < 0) begin
+        fail($sformatf("retry behind a scrub lock: request %0d of the burst never looked up", n));
+      end
+      first = (burst_cycle[n] < first) ? burst_cycle[n] : first;
+      last  = (burst_cycle[n] > last) ? burst_cycle[n] : last;
+    end
+    if (last - first != 9) begin
+      fail($sformatf(
+           "retry behind a scrub lock: 10 waiting requests looked up over %0d cycles",
+           last - first + 1
+           ));
+    end
+    if ((first > retry_cycle[line_locked] + 1) || (last < retry_cycle[line_locked] + 6)) begin
+      fail("retry behind a scrub lock: the burst did not span the retry");
+    end
+
+    // The end of the scrub wakes the entry, which looks up once more
+    done_cycle = cycle;
+    scr_trk_done_valid = 1'b1;
+    scr_trk_done_idx = scrub_spawn_idx;
+    @(negedge clk);
+    scr_trk_done_valid = 1'b0;
+    wait_idle("retry behind a scrub lock");
+    if (lookup_count[line_locked] != 2) begin
+      fail($sformatf("retry behind a scrub lock: %0d lookups, expected 2", lookup_count[line_locked]
+           ));
+    end else if ((lookup_cycle[line_locked] <= done_cycle)
+                 || (lookup_cycle[line_locked] > done_cycle + 16)) begin
+      fail($sformatf(
+           "retry behind a scrub lock: replayed %0d cycles after the scrub end",
+           lookup_cycle[line_locked] - done_cycle
+           ));
+    end
+    force_result.delete(line_locked);
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -1924,6 +2092,9 @@ module tb_cghn_tracker_env
     seen_retry_retire     = 0;
     seen_admit_noted      = 0;
     handover_q            = 1'b0;
+    watch_on              = 1'b0;
+    watch_count           = 0;
+    scrub_spawn_cycle     = 0;
     op_pending            = 1'b0;
     spawn_last            = 1'b0;
     rsp_ready_percent     = 70;
@@ -1978,6 +2149,7 @@ module tb_cghn_tracker_env
     case_stage_same_line();
     case_stage_fence();
     case_stage_reset();
+    case_retry_scrub();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_tracker: %0d errors", errors);
