@@ -548,6 +548,34 @@ The cluster model has three knobs for these tests: ``wb_data_invalid`` and
 still held dirty, and ``snp_credits_held`` keeps SNP credits back without
 touching RSP and DAT.
 
+3.5 Tracker retry cases
+-----------------------
+
+The tracker's own testbench, ``tb_cghn_tracker``, stands in for the snoop
+filter, the snoop engine, the memory port, the fence unit and the scrubber,
+and forces snoop filter decisions where a case needs them. Its case
+``case_retry_scrub`` checks how a retried lookup is resolved, as given in
+sections 5 and 5.2 of the Microarchitecture, through the lookup ops, snoops,
+memory requests and responses that the tracker sends. The two parts of the
+case are listed below.
+
+==================  ============================================================
+Part                Stimulus and check
+==================  ============================================================
+no lock             A lookup is retried with no claiming entry and no scrub lock
+                    of its set. It must look up again within 8 cycles of the
+                    retry decision, before any entry retires.
+scrub lock          A scrub probe of the set is taken with the admission
+                    register empty, and a lookup of the set follows two cycles
+                    later, before the scrub entry exists. The lookup is retried,
+                    and its retry resolves with the scrub entry live. For 40
+                    cycles after the retry no lookup, snoop, memory request or
+                    response of its line may leave, and ten requests of other
+                    sets waiting at admission must look up in ten consecutive
+                    cycles. After the scrub ends the line must look up exactly
+                    once more, within 16 cycles.
+==================  ============================================================
+
 4 Cover points
 ==============
 
