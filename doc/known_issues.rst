@@ -30,11 +30,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        for the clock insertion delay of the neighbours. Crediting it is
        sound only if the SoC's clock tree is balanced with this block, which
        no document states.
-   * - Mutant m32
-     - ``make mutants`` kills 38 of the 39 rows. Row m32 (a retried lookup
-       behind a scrub lock replayed instead of parked) changes no outcome at
-       any port or register, so no top-level test can see it, and the
-       tracker testbench does not check an entry's phase after such a retry.
    * - Seed sweep
      - ``make regress`` ran in the four-state simulator on the release RTL
        at the min build (seeds 1 to 10 of every test, 80 of 80 passed), the
@@ -213,3 +208,8 @@ named.
    * - Snoop filter testbench in Verilator
      - Its per-cycle model runs from class functions, so Verilator no longer
        copies it into every call site, and the build takes about two minutes.
+   * - Mutant m32
+     - The tracker testbench's ``case_retry_scrub`` checks that a retried
+       lookup parks behind a scrub lock of its set and replays without one,
+       from the lookups, snoops and memory requests that leave the tracker.
+       Row m32 is killed by it and runs in ``make mutants-ci``.
