@@ -448,7 +448,7 @@ Plusarg                  Effect
 ``+mem_latency=N``       fixes the memory latency at N cycles
 =======================  =====================================================================
 
-3.4 Containment, interrupts and parallel data
+3.5 Containment, interrupts and parallel data
 ---------------------------------------------
 
 The tests below check that a faulty cluster or memory stays contained, that
@@ -548,7 +548,7 @@ The cluster model has three knobs for these tests: ``wb_data_invalid`` and
 still held dirty, and ``snp_credits_held`` keeps SNP credits back without
 touching RSP and DAT.
 
-3.5 Tracker retry cases
+3.6 Tracker retry cases
 -----------------------
 
 The tracker's own testbench, ``tb_cghn_tracker``, stands in for the snoop
