@@ -37,6 +37,7 @@ package cghn_cluster_pkg;
     cl_vec_t    presence_at_issue;
     bit         alone_at_issue;
     longint     sent;
+    bit         home_done;
   endclass
 
   typedef struct {
@@ -726,7 +727,6 @@ package cghn_cluster_pkg;
         rm.exact_check(id, txn.op, line, txn.issued, txn.trk_idx, 1'b1, txn.grant,
                        txn.presence_at_issue);
       end
-      rm.presence_granted(id, line, txn.grant);
 
       queue_ack(txn.trk_idx);
       if (silent_after_read) silent = 1'b1;
@@ -828,7 +828,6 @@ package cghn_cluster_pkg;
             rm.exact_check(id, txn.op, line, txn.issued, flit.trk_idx, 1'b0, flit.grant,
                            txn.presence_at_issue);
           end
-          rm.presence_granted(id, line, flit.grant);
           cover_event(flit.grant == GRANT_UD ? EV_UPGRADE_COMP_UD : EV_UPGRADE_COMP_UC);
           queue_ack(flit.trk_idx);
           if (silent_after_read) silent = 1'b1;
@@ -838,25 +837,17 @@ package cghn_cluster_pkg;
         REQ_EVICT: begin
           // An Evict sent as an illegal request drops what the snoop left
           if (txn.crossed && state_of(line) != CL_I) drop(line);
-          rm.presence_clear(id, line);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         REQ_CLEAN_SHARED: begin
-          rm.check_mem_current(id, line, txn.issued, "CleanShared");
           cover_event(EV_CLEAN_SHARED);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         REQ_CLEAN_INVALID: begin
-          rm.check_mem_current(id, line, txn.issued, "CleanInvalid");
-          rm.check_gone(id, line, txn.issued, "CleanInvalid");
-          rm.presence_none(line);
           cover_event(EV_CLEAN_INVALID);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         REQ_MAKE_INVALID: begin
-          rm.check_gone(id, line, txn.issued, "MakeInvalid");
-          rm.make_invalid_done(line, txn.sent);
-          rm.presence_none(line);
           cover_event(EV_MAKE_INVALID);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
@@ -948,19 +939,6 @@ package cghn_cluster_pkg;
         end
         finish(txn, END_ERROR, GRANT_I, err);
         return;
-      end
-
-      if (!rm.error_allowed(txn.op, line, err, txn.issued)) begin
-        rm.fail($sformatf("cluster %0d: op %0d of line %h got error %0d, holders %s", id, txn.op,
-                          line, err, rm.holders_text(line)));
-      end
-      rm.presence_unsure(line);
-      if (err == ERR_POISON) begin
-        void'(rm.expect_synd(1 << SYN_POISON, -1, id, -1, 0, longint'(line), 1'b0, "poison"));
-      end
-      if (err == ERR_SET_FULL) begin
-        void'(rm.expect_synd(1 << SYN_SET_FULL, -1, id, int'(line) % SF_SETS, 'hfff, -1, 1'b0,
-                             "set full", 1'b1));
       end
 
       // The line counts as not held after an error
@@ -1450,9 +1428,12 @@ package cghn_cluster_pkg;
       end
 
       // A MakeInvalid in flight may still discard dirty data and clear the
-      // poison, before or after the fence poisons the line
+      // poison, before or after the fence poisons the line. One whose Comp
+      // reached the port has already taken effect.
       foreach (txns[i]) begin
-        if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID) rm.fenced_make_invalid(txns[i].line);
+        if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID && !txns[i].home_done) begin
+          rm.fenced_make_invalid(txns[i].line);
+        end
       end
 
       // Requests in flight still meet the snoop filter, and the home may log
@@ -1575,7 +1556,45 @@ package cghn_cluster_pkg;
       return 1'b1;
     endfunction
 
+    // Transaction that a response flit answers, or null for the answer to a
+    // duplicate ID or a flit that names no live transaction
+    function cghn_txn flit_txn(txid_t txn_id, bit dup_answer);
+      if (dup_answer && dup_owed.exists(int'(txn_id))) return null;
+      if (!txns.exists(int'(txn_id))) return null;
+      return txns[int'(txn_id)];
+    endfunction
+
+    function bit counts_served(cghn_txn txn);
+      return txn.expect_err == ERR_NONE || (txn.expect_err == ERR_ILLEGAL && txn.crossed);
+    endfunction
+
+    // The home's side of a response, taken from the port after the requester
+    // has had its turn, and whether or not it is silent
+    function void home_rsp(cghn_txn txn, rsp_flit_t flit);
+      if (txn == null) return;
+      case (flit.op)
+        RSP_COMP: begin
+          if (counts_served(txn)) begin
+            txn.home_done = 1'b1;
+            rm.home_comp(id, txn.op, txn.line, txn.issued, txn.sent, flit.grant);
+          end
+        end
+        RSP_ERROR: begin
+          if (txn.expect_err == ERR_NONE) rm.home_error(id, txn.op, txn.line, flit.err, txn.issued);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void home_dat(cghn_txn txn, dat_flit_t flit);
+      if (txn == null || flit.beat != 1'b1 || !counts_served(txn)) return;
+      if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
+      txn.home_done = 1'b1;
+      rm.home_data(id, txn.line, flit.grant);
+    endfunction
+
     function void receive();
+      cghn_txn txn;
       if (in_snp_valid && !fence_cycle_flit("SNP")) begin
         snoops_seen++;
         rm.touch(line_of(in_snp_flit.addr));
@@ -1597,23 +1616,28 @@ package cghn_cluster_pkg;
         if (!rsp_parity_ok(in_rsp_flit)) rm.fail($sformatf("cluster %0d: RSP parity", id));
         if (rsp_avail == 0) rm.fail($sformatf("cluster %0d: RSP without a credit", id));
         rsp_avail--;
+        txn = flit_txn(in_rsp_flit.txn_id, in_rsp_flit.op == RSP_ERROR &&
+                       in_rsp_flit.err == ERR_DUP_ID);
         if (!silent) begin
           take_rsp(in_rsp_flit);
           rsp_owed++;
         end else if (owed_since < 0 && in_rsp_flit.op != RSP_ERROR) begin
           owed_since = cycle;
         end
+        home_rsp(txn, in_rsp_flit);
       end
       if (in_dat_valid && !fence_cycle_flit("DAT")) begin
         if (!dat_parity_ok(in_dat_flit)) rm.fail($sformatf("cluster %0d: DAT parity", id));
         if (dat_avail == 0) rm.fail($sformatf("cluster %0d: DAT without a credit", id));
         dat_avail--;
+        txn = flit_txn(in_dat_flit.txn_id, 1'b0);
         if (!silent) begin
           take_dat(in_dat_flit);
           dat_owed++;
         end else if (owed_since < 0) begin
           owed_since = cycle;
         end
+        home_dat(txn, in_dat_flit);
       end
     endfunction
 

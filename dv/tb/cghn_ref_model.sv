@@ -418,6 +418,59 @@ package cghn_ref_pkg;
     endfunction
 
     // ========================================================================
+    // Responses at the requester's port
+    // ========================================================================
+
+    // The home has done its work on the line by the time it sends the final
+    // response, so these take effect when the flit is on the port. A
+    // requester that has gone silent never takes the flit, yet the snoops
+    // and the discarded data are just as real.
+
+    // Comp of a request that the requester counts as served
+    function void home_comp(int cluster, logic [3:0] op, line_key_t line, longint issued,
+                            longint sent, grant_e grant);
+      case (op)
+        REQ_UPGRADE: presence_granted(cluster, line, grant);
+        REQ_EVICT:   presence_clear(cluster, line);
+        REQ_CLEAN_SHARED: check_mem_current(cluster, line, issued, "CleanShared");
+        REQ_CLEAN_INVALID: begin
+          check_mem_current(cluster, line, issued, "CleanInvalid");
+          check_gone(cluster, line, issued, "CleanInvalid");
+          presence_none(line);
+        end
+        REQ_MAKE_INVALID: begin
+          check_gone(cluster, line, issued, "MakeInvalid");
+          make_invalid_done(line, sent);
+          presence_none(line);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Last beat of CompData
+    function void home_data(int cluster, line_key_t line, grant_e grant);
+      presence_granted(cluster, line, grant);
+    endfunction
+
+    // Error that no fault of the request explains: poison, memory or set
+    // full, each logged by the home whether or not the requester hears of it
+    function void home_error(int cluster, logic [3:0] op, line_key_t line, err_e err,
+                             longint issued);
+      if (!error_allowed(op, line, err, issued)) begin
+        fail($sformatf("cluster %0d: op %0d of line %h got error %0d, holders %s", cluster, op,
+                       line, err, holders_text(line)));
+      end
+      presence_unsure(line);
+      if (err == ERR_POISON) begin
+        void'(expect_synd(1 << SYN_POISON, -1, cluster, -1, 0, longint'(line), 1'b0, "poison"));
+      end
+      if (err == ERR_SET_FULL) begin
+        void'(expect_synd(1 << SYN_SET_FULL, -1, cluster, int'(line) % SF_SETS, 'hfff, -1, 1'b0,
+                          "set full", 1'b1));
+      end
+    endfunction
+
+    // ========================================================================
     // Tracker indices
     // ========================================================================
 
