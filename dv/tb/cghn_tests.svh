@@ -569,65 +569,87 @@
   // Outcome table
   // ==========================================================================
 
-  // States of clusters 0 to 3, one letter each
-  function automatic void expect_states(line_key_t line, string states);
-    for (int c = 0; c < states.len() && c < N_CLUSTERS; c++) begin
-      cl_state_e state;
-      case (states[c])
-        "S":     state = CL_S;
-        "E":     state = CL_E;
-        "M":     state = CL_M;
-        "O":     state = CL_O;
-        default: state = CL_I;
+  // Static methods, compiled once as the test steps are
+
+  class table_steps;
+
+    // States of clusters 0 to 3, one letter each
+    static function void expect_states(line_key_t line, string states);
+      for (int c = 0; c < states.len() && c < N_CLUSTERS; c++) begin
+        cl_state_e state;
+        case (states[c])
+          "S":     state = CL_S;
+          "E":     state = CL_E;
+          "M":     state = CL_M;
+          "O":     state = CL_O;
+          default: state = CL_I;
+        endcase
+        expect_state(c, line, state);
+      end
+    endfunction
+
+    static function void expect_snooped(int cluster, line_key_t line, snp_op_e op);
+      if (!cl[cluster].last_snoop.exists(line) || cl[cluster].last_snoop[line] != op) begin
+        fail($sformatf("cluster %0d did not get %s for line %h", cluster, op.name(), line));
+      end
+    endfunction
+
+    static function void expect_not_snooped(int cluster, line_key_t line);
+      if (cl[cluster].last_snoop.exists(line)) begin
+        fail($sformatf("cluster %0d got %s for line %h", cluster,
+                       cl[cluster].last_snoop[line].name(), line));
+      end
+    endfunction
+
+    // Snoop filter states built from requests. X is cluster 1, the sharers
+    // are clusters 2 and 3, and the requester is cluster 0.
+    static task build_state(string state, line_key_t line);
+      case (state)
+        "INV": ;
+        "SC", "SC_R": begin
+          do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+          do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+          do_request(3, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+          if (state == "SC_R") do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        end
+        "UQ_DIRTY": do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+        "UQ_CLEAN": do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+        "UQ_STALE": begin
+          do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+          cl[1].drop(line);
+        end
+        "OW", "OW_S": begin
+          do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+          do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+          if (state == "OW_S") do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        end
+        "UQ_R": do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+        "UQ_R_CLEAN": do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+        "OW_R": begin
+          do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+          do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
+        end
+        default: fail($sformatf("unknown state %s", state));
       endcase
-      expect_state(c, line, state);
-    end
+      for (int c = 0; c < N_CLUSTERS; c++) cl[c].last_snoop.delete(line);
+    endtask
+
+  endclass
+
+  function automatic void expect_states(line_key_t line, string states);
+    table_steps::expect_states(line, states);
   endfunction
 
   function automatic void expect_snooped(int cluster, line_key_t line, snp_op_e op);
-    if (!cl[cluster].last_snoop.exists(line) || cl[cluster].last_snoop[line] != op) begin
-      fail($sformatf("cluster %0d did not get %s for line %h", cluster, op.name(), line));
-    end
+    table_steps::expect_snooped(cluster, line, op);
   endfunction
 
   function automatic void expect_not_snooped(int cluster, line_key_t line);
-    if (cl[cluster].last_snoop.exists(line)) begin
-      fail($sformatf("cluster %0d got %s for line %h", cluster,
-                     cl[cluster].last_snoop[line].name(), line));
-    end
+    table_steps::expect_not_snooped(cluster, line);
   endfunction
 
-  // Snoop filter states built from requests. X is cluster 1, the sharers
-  // are clusters 2 and 3, and the requester is cluster 0.
   task automatic build_state(string state, line_key_t line);
-    case (state)
-      "INV": ;
-      "SC", "SC_R": begin
-        do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
-        do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-        do_request(3, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-        if (state == "SC_R") do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-      end
-      "UQ_DIRTY": do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
-      "UQ_CLEAN": do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
-      "UQ_STALE": begin
-        do_request(1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
-        cl[1].drop(line);
-      end
-      "OW", "OW_S": begin
-        do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
-        do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-        if (state == "OW_S") do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-      end
-      "UQ_R": do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
-      "UQ_R_CLEAN": do_request(0, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
-      "OW_R": begin
-        do_request(0, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
-        do_request(2, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-      end
-      default: fail($sformatf("unknown state %s", state));
-    endcase
-    for (int c = 0; c < N_CLUSTERS; c++) cl[c].last_snoop.delete(line);
+    table_steps::build_state(state, line);
   endtask
 
   // Clusters that a table test names
@@ -1117,21 +1139,35 @@
   // Directed cases of the protocol model
   // ==========================================================================
 
+  // Static methods, compiled once as the test steps are
+
+  class fence_steps;
+
+    static task wait_fenced(int cluster, int limit = 5000);
+      longint start;
+      start = cycle;
+      while (cl[cluster].fences == 0) begin
+        cycles(1);
+        if (cycle - start > limit) fail($sformatf("cluster %0d not fenced", cluster));
+      end
+    endtask
+
+    static task wait_walk_done();
+      logic [31:0] status;
+      do begin
+        cycles(16);
+        reg_read(REG_STATUS, status);
+      end while (status[STATUS_WALK_BUSY]);
+    endtask
+
+  endclass
+
   task automatic wait_fenced(int cluster, int limit = 5000);
-    longint start;
-    start = cycle;
-    while (cl[cluster].fences == 0) begin
-      cycles(1);
-      if (cycle - start > limit) fail($sformatf("cluster %0d not fenced", cluster));
-    end
+    fence_steps::wait_fenced(cluster, limit);
   endtask
 
   task automatic wait_walk_done();
-    logic [31:0] status;
-    do begin
-      cycles(16);
-      reg_read(REG_STATUS, status);
-    end while (status[STATUS_WALK_BUSY]);
+    fence_steps::wait_walk_done();
   endtask
 
   // The last sharer of a poisoned line evicts it; the poison stays. The last

@@ -6,38 +6,53 @@
   // Helpers
   // ==========================================================================
 
-  // Pops every syndrome entry and returns them, word 0 then word 1
+  // Static methods, compiled once as the test steps are
+
+  class syndrome_steps;
+
+    // Pops every syndrome entry and returns them, word 0 then word 1
+    static task drain_syndromes(output logic [31:0] words[$]);
+      logic [31:0] status;
+      logic [31:0] word0;
+      logic [31:0] word1;
+      words.delete();
+      for (int i = 0; i < SYND_FIFO_DEPTH; i++) begin
+        reg_read(REG_STATUS, status);
+        if (!status[STATUS_SYND_VALID]) break;
+        reg_read(REG_SYND0, word0);
+        reg_read(REG_SYND1, word1);
+        reg_write(REG_SYND_POP, 32'h0);
+        $display("SYNDROME source %0d error %0d cluster %0d ident %h line %h", word0[31:28],
+                 word0[27:24], word0[23:20], word0[19:8], word1);
+        words.push_back(word0);
+        words.push_back(word1);
+      end
+    endtask
+
+    // An entry of this source, error and line is among the words. A negative
+    // cluster is not compared.
+    static function void expect_logged(logic [31:0] words[$], synd_src_e source, err_e err,
+                                         int cluster, line_key_t line, bit match_line = 1'b1);
+      for (int i = 0; i + 1 < words.size(); i += 2) begin
+        if (words[i][31:28] == source && words[i][27:24] == err &&
+            (cluster < 0 || words[i][23:20] == cluster) &&
+            (!match_line || words[i+1] == 32'(line))) begin
+          return;
+        end
+      end
+      fail($sformatf("no syndrome of source %0d error %0d cluster %0d line %h", source, err,
+                     cluster, line));
+    endfunction
+
+  endclass
+
   task automatic drain_syndromes(output logic [31:0] words[$]);
-    logic [31:0] status;
-    logic [31:0] word0;
-    logic [31:0] word1;
-    words.delete();
-    for (int i = 0; i < SYND_FIFO_DEPTH; i++) begin
-      reg_read(REG_STATUS, status);
-      if (!status[STATUS_SYND_VALID]) break;
-      reg_read(REG_SYND0, word0);
-      reg_read(REG_SYND1, word1);
-      reg_write(REG_SYND_POP, 32'h0);
-      $display("SYNDROME source %0d error %0d cluster %0d ident %h line %h", word0[31:28],
-               word0[27:24], word0[23:20], word0[19:8], word1);
-      words.push_back(word0);
-      words.push_back(word1);
-    end
+    syndrome_steps::drain_syndromes(words);
   endtask
 
-  // An entry of this source, error and line is among the words. A negative
-  // cluster is not compared.
   function automatic void expect_logged(logic [31:0] words[$], synd_src_e source, err_e err,
                                         int cluster, line_key_t line, bit match_line = 1'b1);
-    for (int i = 0; i + 1 < words.size(); i += 2) begin
-      if (words[i][31:28] == source && words[i][27:24] == err &&
-          (cluster < 0 || words[i][23:20] == cluster) &&
-          (!match_line || words[i+1] == 32'(line))) begin
-        return;
-      end
-    end
-    fail($sformatf("no syndrome of source %0d error %0d cluster %0d line %h", source, err,
-                   cluster, line));
+    syndrome_steps::expect_logged(words, source, err, cluster, line, match_line);
   endfunction
 
   // The interrupt output after the register has had a cycle to follow

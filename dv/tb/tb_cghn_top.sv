@@ -379,153 +379,213 @@ module tb_cghn_top;
     return line_key_t'(32'h0001_0000 + set + tag * SF_SETS);
   endfunction
 
-  // Lines in a few sets, several tags each, shared by every cluster
+  // A module's task or function is copied by Verilator into every call, and
+  // the tests call these steps hundreds of times, so their bodies are static
+  // methods of a class, which it compiles once. The tasks and functions of
+  // the same names after the class forward to them.
+
+  class test_steps;
+
+    // Lines in a few sets, several tags each, shared by every cluster
+    static function void make_pool(int sets, int tags, int first_set = 16, int stride = 37);
+      pool.delete();
+      for (int set = 0; set < sets; set++) begin
+        for (int tag = 0; tag < tags; tag++) pool.push_back(line_at(first_set + set * stride, tag));
+      end
+      foreach (cl[c]) cl[c].pool = pool;
+    endfunction
+
+    static task wait_until_joined(int mask, int limit = 20000);
+      longint start;
+      bit     all;
+      start = cycle;
+      do begin
+        @(posedge clk);
+        all = 1'b1;
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          if (mask[c] && !(cl[c].joined() && cl[c].req_count == REQ_CREDITS &&
+                           cl[c].srsp_count == SRSP_CREDITS &&
+                           cl[c].wdat_count == WDAT_CREDITS)) begin
+            all = 1'b0;
+          end
+        end
+        if (cycle - start > limit) fail($sformatf("clusters %b not joined after %0d cycles", mask,
+                                                  limit));
+      end while (!all);
+    endtask
+
+    static task join_clusters(int mask);
+      for (int c = 0; c < N_CLUSTERS; c++) if (mask[c]) cl[c].coh_join();
+      wait_until_joined(mask);
+    endtask
+
+    static task wait_done(int cluster, int ticket, int limit = 20000);
+      longint start;
+      start = cycle;
+      while (!cl[cluster].done(ticket)) begin
+        @(posedge clk);
+        if (cycle - start > limit) begin
+          fail($sformatf("cluster %0d request %0d not answered after %0d cycles", cluster, ticket,
+                         limit));
+        end
+      end
+    endtask
+
+    static task wait_idle(int mask, int limit = 200000);
+      longint start;
+      bit     all;
+      start = cycle;
+      do begin
+        @(posedge clk);
+        all = 1'b1;
+        for (int c = 0; c < N_CLUSTERS; c++) if (mask[c] && !cl[c].idle()) all = 1'b0;
+        if (cycle - start > limit) begin
+          for (int c = 0; c < N_CLUSTERS; c++) begin
+            $display("cluster %0d: txns %0d wbb %0d req_q %0d srsp_q %0d wdat_q %0d snoops %0d ops %0d",
+                     c, cl[c].txns.size(), cl[c].wbb_state.size(), cl[c].req_q.size(),
+                     cl[c].srsp_q.size(), cl[c].wdat_q.size(), cl[c].snoops.size(),
+                     cl[c].ops_left);
+          end
+          fail($sformatf("clusters %b not idle after %0d cycles", mask, limit));
+        end
+      end while (!all);
+    endtask
+
+    // Nothing on the memory port for a while. The quiet time counts from the
+    // call, because write data that has just left a cluster may still be on
+    // its way to the memory port.
+    static task wait_quiet(int limit = 20000);
+      longint start;
+      start = cycle;
+      while (!(u_mem.quiet() && cycle - u_mem.last_activity > 64 &&
+               cycle - start > 64)) begin
+        @(posedge clk);
+        if (cycle - start > limit) fail("memory port not quiet");
+      end
+    endtask
+
+    static function void expect_result(int cluster, int ticket, end_kind_e kind,
+                                         grant_e grant = GRANT_I, err_e err = ERR_NONE);
+      result_t result;
+      result = cl[cluster].results[ticket];
+      if (result.kind != kind || (kind == END_DATA && result.grant != grant) ||
+          (kind == END_COMP && grant != GRANT_I && result.grant != grant) ||
+          (kind == END_ERROR && result.err != err)) begin
+        fail($sformatf("cluster %0d request %0d ended %s grant %s err %0d, expected %s grant %s err %0d",
+                       cluster, ticket, result.kind.name(), result.grant.name(), result.err,
+                       kind.name(), grant.name(), err));
+      end
+    endfunction
+
+    static task do_request(int cluster, logic [3:0] op, line_key_t line, end_kind_e kind,
+                             grant_e grant = GRANT_I, bit store_after = 1'b0);
+      int ticket;
+      ticket = cl[cluster].request(op, line, store_after);
+      wait_done(cluster, ticket);
+      expect_result(cluster, ticket, kind, grant);
+    endtask
+
+    static function void expect_state(int cluster, line_key_t line, cl_state_e state);
+      if (cl[cluster].state_of(line) != state) begin
+        fail($sformatf("cluster %0d holds line %h as %s, expected %s", cluster, line,
+                       state_name(cl[cluster].state_of(line)), state_name(state)));
+      end
+    endfunction
+
+    static function void random_setup(int unsigned ops);
+      for (int c = 0; c < N_CLUSTERS; c++) cl[c].start_random(ops);
+    endfunction
+
+    static function void report();
+      int covered;
+      covered = 0;
+      for (int e = 0; e < EV_NUM; e++) if (cov_count[e] != 0) covered++;
+      $display("STATS cycles %0d data_checks %0d lost_skips %0d axi_reads %0d axi_writes %0d",
+               cycle, rm.data_checks, rm.lost_skips, u_mem.read_count, u_mem.write_count);
+      $display("STATS exact_checks %0d presence_checks %0d", rm.exact_checks, presence_checks);
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        $display("STATS cluster %0d lines_read %0d written_back %0d snoops %0d fences %0d", c,
+                 cl[c].lines_read, cl[c].lines_written_back, cl[c].snoops_seen, cl[c].fences);
+      end
+      for (int p = 0; p < CP_NUM; p++) if (cover_prop_count[p] != 0) covered++;
+      $display("COVER points %0d of %0d", covered, EV_NUM + CP_NUM);
+      for (int e = 0; e < EV_NUM; e++) begin
+        cov_event_e event_kind;
+        event_kind = cov_event_e'(e);
+        $display("COVER %s %0d", event_kind.name(), cov_count[e]);
+      end
+      for (int p = 0; p < CP_NUM; p++) begin
+        $display("COVER %s %0d", cover_prop_name(cover_prop_e'(p)), cover_prop_count[p]);
+      end
+    endfunction
+
+    static task pass();
+      if (presence_on) begin
+        cycles(PRESENCE_QUIET + 8);
+        settle_presence();
+      end
+      rm.check_all();
+      rm.check_memory_final();
+      report();
+      if (rm.end_failures.size() != 0) begin
+        fail($sformatf("%0d failures held to the end of the run, first: %s", rm.end_failures.size(),
+                       rm.end_failures[0]));
+      end
+      if (rm.errors != 0) fail("errors were reported");
+      $display("TEST PASSED");
+      $finish;
+    endtask
+
+  endclass
+
   function automatic void make_pool(int sets, int tags, int first_set = 16, int stride = 37);
-    pool.delete();
-    for (int set = 0; set < sets; set++) begin
-      for (int tag = 0; tag < tags; tag++) pool.push_back(line_at(first_set + set * stride, tag));
-    end
-    foreach (cl[c]) cl[c].pool = pool;
+    test_steps::make_pool(sets, tags, first_set, stride);
   endfunction
 
   task automatic wait_until_joined(int mask, int limit = 20000);
-    longint start;
-    bit     all;
-    start = cycle;
-    do begin
-      @(posedge clk);
-      all = 1'b1;
-      for (int c = 0; c < N_CLUSTERS; c++) begin
-        if (mask[c] && !(cl[c].joined() && cl[c].req_count == REQ_CREDITS &&
-                         cl[c].srsp_count == SRSP_CREDITS && cl[c].wdat_count == WDAT_CREDITS)) begin
-          all = 1'b0;
-        end
-      end
-      if (cycle - start > limit) fail($sformatf("clusters %b not joined after %0d cycles", mask,
-                                                limit));
-    end while (!all);
+    test_steps::wait_until_joined(mask, limit);
   endtask
 
   task automatic join_clusters(int mask);
-    for (int c = 0; c < N_CLUSTERS; c++) if (mask[c]) cl[c].coh_join();
-    wait_until_joined(mask);
+    test_steps::join_clusters(mask);
   endtask
 
   task automatic wait_done(int cluster, int ticket, int limit = 20000);
-    longint start;
-    start = cycle;
-    while (!cl[cluster].done(ticket)) begin
-      @(posedge clk);
-      if (cycle - start > limit) begin
-        fail($sformatf("cluster %0d request %0d not answered after %0d cycles", cluster, ticket,
-                       limit));
-      end
-    end
+    test_steps::wait_done(cluster, ticket, limit);
   endtask
 
   task automatic wait_idle(int mask, int limit = 200000);
-    longint start;
-    bit     all;
-    start = cycle;
-    do begin
-      @(posedge clk);
-      all = 1'b1;
-      for (int c = 0; c < N_CLUSTERS; c++) if (mask[c] && !cl[c].idle()) all = 1'b0;
-      if (cycle - start > limit) begin
-        for (int c = 0; c < N_CLUSTERS; c++) begin
-          $display("cluster %0d: txns %0d wbb %0d req_q %0d srsp_q %0d wdat_q %0d snoops %0d ops %0d",
-                   c, cl[c].txns.size(), cl[c].wbb_state.size(), cl[c].req_q.size(),
-                   cl[c].srsp_q.size(), cl[c].wdat_q.size(), cl[c].snoops.size(),
-                   cl[c].ops_left);
-        end
-        fail($sformatf("clusters %b not idle after %0d cycles", mask, limit));
-      end
-    end while (!all);
+    test_steps::wait_idle(mask, limit);
   endtask
 
-  // Nothing on the memory port for a while. The quiet time counts from the
-  // call, because write data that has just left a cluster may still be on
-  // its way to the memory port.
   task automatic wait_quiet(int limit = 20000);
-    longint start;
-    start = cycle;
-    while (!(u_mem.quiet() && cycle - u_mem.last_activity > 64 &&
-             cycle - start > 64)) begin
-      @(posedge clk);
-      if (cycle - start > limit) fail("memory port not quiet");
-    end
+    test_steps::wait_quiet(limit);
   endtask
 
   function automatic void expect_result(int cluster, int ticket, end_kind_e kind,
                                         grant_e grant = GRANT_I, err_e err = ERR_NONE);
-    result_t result;
-    result = cl[cluster].results[ticket];
-    if (result.kind != kind || (kind == END_DATA && result.grant != grant) ||
-        (kind == END_COMP && grant != GRANT_I && result.grant != grant) ||
-        (kind == END_ERROR && result.err != err)) begin
-      fail($sformatf("cluster %0d request %0d ended %s grant %s err %0d, expected %s grant %s err %0d",
-                     cluster, ticket, result.kind.name(), result.grant.name(), result.err,
-                     kind.name(), grant.name(), err));
-    end
+    test_steps::expect_result(cluster, ticket, kind, grant, err);
   endfunction
 
   task automatic do_request(int cluster, logic [3:0] op, line_key_t line, end_kind_e kind,
                             grant_e grant = GRANT_I, bit store_after = 1'b0);
-    int ticket;
-    ticket = cl[cluster].request(op, line, store_after);
-    wait_done(cluster, ticket);
-    expect_result(cluster, ticket, kind, grant);
+    test_steps::do_request(cluster, op, line, kind, grant, store_after);
   endtask
 
   function automatic void expect_state(int cluster, line_key_t line, cl_state_e state);
-    if (cl[cluster].state_of(line) != state) begin
-      fail($sformatf("cluster %0d holds line %h as %s, expected %s", cluster, line,
-                     state_name(cl[cluster].state_of(line)), state_name(state)));
-    end
+    test_steps::expect_state(cluster, line, state);
   endfunction
 
   function automatic void random_setup(int unsigned ops);
-    for (int c = 0; c < N_CLUSTERS; c++) cl[c].start_random(ops);
+    test_steps::random_setup(ops);
   endfunction
 
   function automatic void report();
-    int covered;
-    covered = 0;
-    for (int e = 0; e < EV_NUM; e++) if (cov_count[e] != 0) covered++;
-    $display("STATS cycles %0d data_checks %0d lost_skips %0d axi_reads %0d axi_writes %0d",
-             cycle, rm.data_checks, rm.lost_skips, u_mem.read_count, u_mem.write_count);
-    $display("STATS exact_checks %0d presence_checks %0d", rm.exact_checks, presence_checks);
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      $display("STATS cluster %0d lines_read %0d written_back %0d snoops %0d fences %0d", c,
-               cl[c].lines_read, cl[c].lines_written_back, cl[c].snoops_seen, cl[c].fences);
-    end
-    for (int p = 0; p < CP_NUM; p++) if (cover_prop_count[p] != 0) covered++;
-    $display("COVER points %0d of %0d", covered, EV_NUM + CP_NUM);
-    for (int e = 0; e < EV_NUM; e++) begin
-      cov_event_e event_kind;
-      event_kind = cov_event_e'(e);
-      $display("COVER %s %0d", event_kind.name(), cov_count[e]);
-    end
-    for (int p = 0; p < CP_NUM; p++) begin
-      $display("COVER %s %0d", cover_prop_name(cover_prop_e'(p)), cover_prop_count[p]);
-    end
+    test_steps::report();
   endfunction
 
   task automatic pass();
-    if (presence_on) begin
-      cycles(PRESENCE_QUIET + 8);
-      settle_presence();
-    end
-    rm.check_all();
-    rm.check_memory_final();
-    report();
-    if (rm.end_failures.size() != 0) begin
-      fail($sformatf("%0d failures held to the end of the run, first: %s", rm.end_failures.size(),
-                     rm.end_failures[0]));
-    end
-    if (rm.errors != 0) fail("errors were reported");
-    $display("TEST PASSED");
-    $finish;
+    test_steps::pass();
   endtask
 
   // ==========================================================================
@@ -555,119 +615,139 @@ module tb_cghn_top;
     return (longint'(cluster) << 32) | longint'(line);
   endfunction
 
-  function automatic void presence_missing(int cluster, line_key_t line, cl_state_e state);
-    longint key;
-    string  cause;
-    key = gap_key(cluster, line);
-    cause = rm.poison_possible(line) ? "its move into the lost-line table" :
-        "its back-invalidation as an SC victim";
-    if (state != CL_S) begin
-      fail($sformatf("cluster %0d holds line %h %s and the snoop filter has no entry", cluster,
-                     line, state_name(state)));
-      return;
-    end
-    if (!presence_gap.exists(key)) begin
-      $display("[%0d] cluster %0d holds line %h S with no snoop filter entry, until %s", cycle,
-               cluster, line, cause);
-      presence_gap[key] = cycle;
-      return;
-    end
-    if (cycle - presence_gap[key] > GAP_LIMIT) begin
-      fail($sformatf({"cluster %0d holds line %h S with no snoop filter entry since cycle %0d, ",
-                      "and the SnpCleanInvalid of %s has not come"}, cluster, line,
-                     presence_gap[key], cause));
-    end
-  endfunction
+  // Static methods, compiled once as the test steps are
 
-  function automatic bit set_quiet(int set);
-    if (cycle - rm.last_touch(set) <= PRESENCE_QUIET) return 1'b0;
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      foreach (cl[c].busy[line]) if (rm.set_of(line) == set) return 1'b0;
-      foreach (cl[c].snoops[i]) if (rm.set_of(line_of(cl[c].snoops[i].flit.addr)) == set) return 1'b0;
-      foreach (cl[c].late_q[i]) if (rm.set_of(cl[c].late_q[i].line) == set) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
+  class presence_steps;
 
-  // Once traffic has stopped, an open gap is checked even in a set that scrub
-  // queries keep busy.
-  function automatic void check_line_presence(int cluster, line_key_t line, cl_state_e state,
-                                              bit settle = 1'b0);
-    sf_set_t entries;
-    int      set;
-    int      found;
-    set = rm.set_of(line);
-    if (!set_quiet(set) && !(settle && presence_gap.exists(gap_key(cluster, line)))) return;
-    entries = sf_set_t'(sf_image[set][ENTRY_RAM_WIDTH-1:0]);
-    found = -1;
-    for (int way = 0; way < SF_WAYS; way++) begin
-      if (entries[way].state != SF_INV && entries[way].tag == tag_t'(line >> SET_W)) begin
-        if (found >= 0) fail($sformatf("line %h has snoop filter entries in ways %0d and %0d", line,
-                                       found, way));
-        found = way;
+    static function void presence_missing(int cluster, line_key_t line, cl_state_e state);
+      longint key;
+      string  cause;
+      key = gap_key(cluster, line);
+      cause = rm.poison_possible(line) ? "its move into the lost-line table" :
+          "its back-invalidation as an SC victim";
+      if (state != CL_S) begin
+        fail($sformatf("cluster %0d holds line %h %s and the snoop filter has no entry", cluster,
+                       line, state_name(state)));
+        return;
       end
-    end
-    presence_checks++;
-    if (found < 0) begin
-      presence_missing(cluster, line, state);
-      return;
-    end
-    presence_gap.delete(gap_key(cluster, line));
-    if (!entries[found].presence[cluster]) begin
-      fail($sformatf("cluster %0d holds line %h %s and its presence bit is clear (entry %s %b owner %0d)",
-                     cluster, line, state_name(state), entries[found].state.name(),
-                     entries[found].presence, entries[found].owner));
-    end
-    if ((state inside {CL_E, CL_M} && entries[found].state != SF_UQ) ||
-        (state == CL_O && entries[found].state != SF_OW) ||
-        (state inside {CL_E, CL_M, CL_O} && int'(entries[found].owner) != cluster) ||
-        (state == CL_S && !(entries[found].state inside {SF_SC, SF_OW}))) begin
-      fail($sformatf("cluster %0d holds line %h %s and the entry is %s owner %0d presence %b",
-                     cluster, line, state_name(state), entries[found].state.name(),
-                     entries[found].owner, entries[found].presence));
-    end
-  endfunction
-
-  task automatic check_presence(bit settle = 1'b0);
-    longint ended[$];
-    sf_image_take = 1'b1;
-    @(negedge clk);
-    #1;
-    sf_image_take = 1'b0;
-
-    // Gaps whose holder has let the line go, or taken it again since
-    foreach (presence_gap[key]) begin
-      int        cluster;
-      line_key_t line;
-      cluster = int'(key >> 32);
-      line    = line_key_t'(key);
-      if (cl[cluster].link != LINK_ON || rm.hold_of(cluster, line) == CL_I ||
-          rm.hold_since[line][cluster] > presence_gap[key]) begin
-        ended.push_back(key);
+      if (!presence_gap.exists(key)) begin
+        $display("[%0d] cluster %0d holds line %h S with no snoop filter entry, until %s", cycle,
+                 cluster, line, cause);
+        presence_gap[key] = cycle;
+        return;
       end
-    end
-    foreach (ended[i]) presence_gap.delete(ended[i]);
+      if (cycle - presence_gap[key] > GAP_LIMIT) begin
+        fail($sformatf({"cluster %0d holds line %h S with no snoop filter entry since cycle %0d, ",
+                        "and the SnpCleanInvalid of %s has not come"}, cluster, line,
+                       presence_gap[key], cause));
+      end
+    endfunction
 
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      if (cl[c].link != LINK_ON) continue;
-      foreach (cl[c].cache_state[line]) check_line_presence(c, line, cl[c].state_of(line), settle);
-      foreach (cl[c].wbb_state[line]) begin
-        if (cl[c].wbb_state[line] != CL_I) begin
-          check_line_presence(c, line, cl[c].wbb_state[line], settle);
+    static function bit set_quiet(int set);
+      if (cycle - rm.last_touch(set) <= PRESENCE_QUIET) return 1'b0;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        foreach (cl[c].busy[line]) if (rm.set_of(line) == set) return 1'b0;
+        foreach (cl[c].snoops[i]) begin
+          if (rm.set_of(line_of(cl[c].snoops[i].flit.addr)) == set) return 1'b0;
+        end
+        foreach (cl[c].late_q[i]) if (rm.set_of(cl[c].late_q[i].line) == set) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Once traffic has stopped, an open gap is checked even in a set that scrub
+    // queries keep busy.
+    static function void check_line_presence(int cluster, line_key_t line, cl_state_e state,
+                                               bit settle = 1'b0);
+      sf_set_t entries;
+      int      set;
+      int      found;
+      set = rm.set_of(line);
+      if (!set_quiet(set) && !(settle && presence_gap.exists(gap_key(cluster, line)))) return;
+      entries = sf_set_t'(sf_image[set][ENTRY_RAM_WIDTH-1:0]);
+      found = -1;
+      for (int way = 0; way < SF_WAYS; way++) begin
+        if (entries[way].state != SF_INV && entries[way].tag == tag_t'(line >> SET_W)) begin
+          if (found >= 0) begin
+            fail($sformatf("line %h has snoop filter entries in ways %0d and %0d", line, found,
+                           way));
+          end
+          found = way;
         end
       end
-    end
+      presence_checks++;
+      if (found < 0) begin
+        presence_missing(cluster, line, state);
+        return;
+      end
+      presence_gap.delete(gap_key(cluster, line));
+      if (!entries[found].presence[cluster]) begin
+        fail($sformatf("cluster %0d holds line %h %s and its presence bit is clear (entry %s %b owner %0d)",
+                       cluster, line, state_name(state), entries[found].state.name(),
+                       entries[found].presence, entries[found].owner));
+      end
+      if ((state inside {CL_E, CL_M} && entries[found].state != SF_UQ) ||
+          (state == CL_O && entries[found].state != SF_OW) ||
+          (state inside {CL_E, CL_M, CL_O} && int'(entries[found].owner) != cluster) ||
+          (state == CL_S && !(entries[found].state inside {SF_SC, SF_OW}))) begin
+        fail($sformatf("cluster %0d holds line %h %s and the entry is %s owner %0d presence %b",
+                       cluster, line, state_name(state), entries[found].state.name(),
+                       entries[found].owner, entries[found].presence));
+      end
+    endfunction
+
+    static task check_presence(bit settle = 1'b0);
+      longint ended[$];
+      sf_image_take = 1'b1;
+      @(negedge clk);
+      #1;
+      sf_image_take = 1'b0;
+
+      // Gaps whose holder has let the line go, or taken it again since
+      foreach (presence_gap[key]) begin
+        int        cluster;
+        line_key_t line;
+        cluster = int'(key >> 32);
+        line    = line_key_t'(key);
+        if (cl[cluster].link != LINK_ON || rm.hold_of(cluster, line) == CL_I ||
+            rm.hold_since[line][cluster] > presence_gap[key]) begin
+          ended.push_back(key);
+        end
+      end
+      foreach (ended[i]) presence_gap.delete(ended[i]);
+
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (cl[c].link != LINK_ON) continue;
+        foreach (cl[c].cache_state[line]) begin
+          check_line_presence(c, line, cl[c].state_of(line), settle);
+        end
+        foreach (cl[c].wbb_state[line]) begin
+          if (cl[c].wbb_state[line] != CL_I) begin
+            check_line_presence(c, line, cl[c].wbb_state[line], settle);
+          end
+        end
+      end
+    endtask
+
+    // At the end of a test every gap must close within GAP_LIMIT
+    static task settle_presence();
+      longint start;
+      start = cycle;
+      check_presence(1'b1);
+      while (presence_gap.size() != 0 && cycle - start <= GAP_LIMIT + PRESENCE_QUIET) begin
+        cycles(PRESENCE_QUIET);
+        check_presence(1'b1);
+      end
+    endtask
+
+  endclass
+
+  task automatic check_presence(bit settle = 1'b0);
+    presence_steps::check_presence(settle);
   endtask
 
-  // At the end of a test every gap must close within GAP_LIMIT
   task automatic settle_presence();
-    longint start;
-    start = cycle;
-    check_presence(1'b1);
-    while (presence_gap.size() != 0 && cycle - start <= GAP_LIMIT + PRESENCE_QUIET) begin
-      cycles(PRESENCE_QUIET);
-      check_presence(1'b1);
-    end
+    presence_steps::settle_presence();
   endtask
 
   task automatic presence_monitor();
@@ -684,59 +764,86 @@ module tb_cghn_top;
   // Tests that access registers from several processes take turns
   bit apb_busy = 1'b0;
 
-  task automatic apb_take();
-    while (apb_busy) @(posedge clk);
-    apb_busy = 1'b1;
-  endtask
+  // Static methods, compiled once as the test steps are
+
+  class register_steps;
+
+    static task apb_take();
+      while (apb_busy) @(posedge clk);
+      apb_busy = 1'b1;
+    endtask
+
+    static task reg_read(logic [11:0] addr, output logic [31:0] data);
+      logic slverr;
+      apb_take();
+      u_apb.read(addr, data, slverr);
+      apb_busy = 1'b0;
+      if (slverr) fail($sformatf("APB read of register %h got pslverr", addr));
+    endtask
+
+    static task reg_write(logic [11:0] addr, logic [31:0] data);
+      logic slverr;
+      apb_take();
+      u_apb.write(addr, data, slverr);
+      apb_busy = 1'b0;
+      if (slverr) fail($sformatf("APB write of register %h got pslverr", addr));
+    endtask
+
+    static function int coh_field(logic [31:0] state0, logic [31:0] state1, int cluster);
+      logic [31:0] word;
+      word = cluster < 8 ? state0 : state1;
+      return int'(word[(cluster%8)*4+:3]);
+    endfunction
+
+    static task read_coh_state(int cluster, output int state);
+      logic [31:0] word;
+      reg_read(cluster < 8 ? REG_COH_STATE0 : REG_COH_STATE1, word);
+      state = int'(word[(cluster%8)*4+:3]);
+    endtask
+
+    // Pops the oldest syndrome entry and compares it. A negative identifier
+    // is not compared.
+    static task check_syndrome(synd_src_e source, err_e err, int cluster, int ident,
+                                 line_key_t line);
+      logic [31:0] status;
+      logic [31:0] word0;
+      logic [31:0] word1;
+      reg_read(REG_STATUS, status);
+      if (!status[STATUS_SYND_VALID]) begin
+        fail($sformatf("syndrome log empty, expected source %0d error %0d of cluster %0d", source,
+                       err, cluster));
+      end
+      reg_read(REG_SYND0, word0);
+      reg_read(REG_SYND1, word1);
+      reg_write(REG_SYND_POP, 32'h0);
+      if (word0[31:28] != source || word0[27:24] != err || word0[23:20] != cluster ||
+          (ident >= 0 && word0[13:8] != ident[5:0]) || word1 != line) begin
+        fail($sformatf({"syndrome %h %h, expected source %0d error %0d cluster %0d ident %0d ",
+                        "line %h"}, word0, word1, source, err, cluster, ident, line));
+      end
+    endtask
+
+  endclass
 
   task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
-    apb_take();
-    u_apb.read(addr, data, slverr);
-    apb_busy = 1'b0;
-    if (slverr) fail($sformatf("APB read of register %h got pslverr", addr));
+    register_steps::reg_read(addr, data);
   endtask
 
   task automatic reg_write(logic [11:0] addr, logic [31:0] data);
-    logic slverr;
-    apb_take();
-    u_apb.write(addr, data, slverr);
-    apb_busy = 1'b0;
-    if (slverr) fail($sformatf("APB write of register %h got pslverr", addr));
+    register_steps::reg_write(addr, data);
   endtask
 
   function automatic int coh_field(logic [31:0] state0, logic [31:0] state1, int cluster);
-    logic [31:0] word;
-    word = cluster < 8 ? state0 : state1;
-    return int'(word[(cluster%8)*4+:3]);
+    return register_steps::coh_field(state0, state1, cluster);
   endfunction
 
   task automatic read_coh_state(int cluster, output int state);
-    logic [31:0] word;
-    reg_read(cluster < 8 ? REG_COH_STATE0 : REG_COH_STATE1, word);
-    state = int'(word[(cluster%8)*4+:3]);
+    register_steps::read_coh_state(cluster, state);
   endtask
 
-  // Pops the oldest syndrome entry and compares it. A negative identifier
-  // is not compared.
   task automatic check_syndrome(synd_src_e source, err_e err, int cluster, int ident,
                                 line_key_t line);
-    logic [31:0] status;
-    logic [31:0] word0;
-    logic [31:0] word1;
-    reg_read(REG_STATUS, status);
-    if (!status[STATUS_SYND_VALID]) begin
-      fail($sformatf("syndrome log empty, expected source %0d error %0d of cluster %0d", source,
-                     err, cluster));
-    end
-    reg_read(REG_SYND0, word0);
-    reg_read(REG_SYND1, word1);
-    reg_write(REG_SYND_POP, 32'h0);
-    if (word0[31:28] != source || word0[27:24] != err || word0[23:20] != cluster ||
-        (ident >= 0 && word0[13:8] != ident[5:0]) || word1 != line) begin
-      fail($sformatf({"syndrome %h %h, expected source %0d error %0d cluster %0d ident %0d ",
-                      "line %h"}, word0, word1, source, err, cluster, ident, line));
-    end
+    register_steps::check_syndrome(source, err, cluster, ident, line);
   endtask
 
   `include "cghn_tests.svh"
