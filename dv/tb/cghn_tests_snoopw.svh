@@ -350,12 +350,21 @@
   function automatic void withhold_figures(int values[$], output int count, output real mean,
                                            output int p99, output int worst);
     real sum;
+    int  lowest;
     count = values.size();
     mean  = 0.0;
     p99   = 0;
     worst = 0;
     if (count == 0) return;
+
+    // A queue of int is sorted as if unsigned in Verilator, so the values
+    // are moved above zero for the sort
+    lowest = values[0];
+    foreach (values[i]) if (values[i] < lowest) lowest = values[i];
+    foreach (values[i]) values[i] -= lowest;
     values.sort();
+    foreach (values[i]) values[i] += lowest;
+
     sum = 0.0;
     foreach (values[i]) sum += real'(values[i]);
     mean  = sum / real'(count);
