@@ -396,8 +396,9 @@ Under traffic a request also waits for admission, for snoop filter slots and
 internal entries, and for an earlier transaction of its line or a scrub
 query of its set, which can in turn wait for the cluster that it snoops
 (section 11). Admission, snoop filter slots and internal entries are shared
-by the requests of every cluster and are not seen at the ports of H or on
-the request's line, so no bound made of such terms holds under traffic.
+by the requests of every cluster, and their waits are seen neither at the
+ports of H nor on the request's line, so no bound made of terms of H and of
+the line holds under traffic.
 What is required instead is that a cluster W that keeps its SNP credits
 back, or returns them slowly, does not lengthen the snoop waits of the other
 clusters. The rule covers requests for lines of sets in which W holds no
@@ -408,9 +409,9 @@ covered.
 The rule compares the waits under the same traffic, once with W returning
 every SNP credit at once and once with W keeping its credits back in
 stretches that each end before its credit timeout (section 9.3), so that W
-is never fenced.
-Over all snoops to clusters other than W, with each wait t1 - t0 counted as
-above, the run with the stretches must meet the limits below.
+is never fenced. Each wait t1 - t0 is counted as above, over all snoops to
+clusters other than W, and the waits with the stretches must meet the
+limits below.
 
 =========================  ===================================================
 Figure                     Limit
