@@ -56,7 +56,6 @@
   typedef struct {
     int         target;
     int         trk;
-    logic [2:0] op;
     longint     sent;
     longint     flits;
     longint     dry;
@@ -247,7 +246,6 @@
         withhold_snoop_t snoop;
         snoop.target = h;
         snoop.trk    = int'(hn_cl_snp_flit[h].trk_idx);
-        snoop.op     = hn_cl_snp_flit[h].op;
         snoop.sent   = cycle;
         snoop.flits  = withhold_flits[h];
         snoop.dry    = withhold_dry[h];
