@@ -585,6 +585,19 @@ and 10 of section 8.3). A SRSP or WDAT flit with a parity error, a send
 without a credit, or write data that the home does not expect from that
 cluster for that tracker index is logged and dropped.
 
+Write data marked dirty from a cluster that is not the owner (rule 2 of
+section 8.3) is logged once per write-back, as an illegal entry (source 1,
+error 7) with the write-back's transaction ID and line, and not as bad write
+data. The write grant has already been sent, and both beats are dropped.
+
+Error responses of refused requests wait in a queue of four entries per
+cluster until the cluster has an RSP credit. No error response of a request
+sent with a credit is ever dropped. While the queue of a cluster is full, the
+ingress takes no further REQ flit of that cluster from its input buffer, so
+the cluster's REQ credits come back only as the queue drains. Only a request
+sent without a credit while the queue is full loses its error response, and
+its log entry then carries bit 10 of the identifier (section 13).
+
 9.2 Error codes
 ---------------
 
@@ -617,6 +630,13 @@ seven and eight eighths of the limit after the tick that follows its start,
 and at most 1,024 cycles after it starts at the reset value. A cluster that
 misses a wait is fenced.
 
+The data of a snoop is a write-data wait. A snoop response that carries data
+(SRSP ``op`` 1) ends the snoop wait, and its two WDAT beats are then awaited
+like the data of a granted write-back. A cluster that answers with data and
+sends none is therefore fenced for write data, which the log records with
+bit 9 (section 13.1). A cluster that does not answer at all, or answers too
+late, misses the snoop wait, bit 8.
+
 A snoop that waits for a SNP credit is a downstream-credit wait of its
 cluster, which restarts whenever the home holds a credit of that cluster.
 The wait for the answers of a snoop starts once the snoop has been sent to
@@ -645,9 +665,13 @@ Fencing cluster F does the following:
   memory.
 - A granted write-back from F whose data never came poisons the line, and
   so does an Upgrade by F as the owner of an OW line, because F held the only
-  dirty copy. A fenced requester that already had a unique grant (UC or UD)
-  may have written the line, so its line is poisoned too, whether or not its
-  CompAck had arrived. After the CompAck the line is one that F owns, and the
+  dirty copy. A unique grant (UC or UD) to F poisons its line once the lookup
+  of F's request has decided it, before the fence. This holds whether the
+  grant reached F, still waited in the home for a credit, or was dropped at
+  the fence, and whether or not its CompAck had arrived, because the snoop
+  filter already names F as the owner. A request of F that had not been
+  decided at the fence is discarded and poisons nothing, and a grant of SC
+  poisons nothing. After the CompAck the line is one that F owns, and the
   transaction's own update and the fence walk both leave it poisoned, so the
   outcome does not depend on which of them reaches the entry first.
 - F's presence bits are masked in every later lookup, and a line that F owned
@@ -655,7 +679,12 @@ Fencing cluster F does the following:
   made F the owner, or that chose F's line as a victim, is applied after the
   fence.
 - A background walk clears F's bits in every set and leaves F's owned lines
-  poisoned.
+  poisoned. Walks of fences and leaves run one at a time. A walk ends within
+  SF_SETS + 8 cycles of its fence on a block with no other work. Under any
+  traffic it ends within 16 cycles a set of its start (32,768 cycles at the
+  default), because each step of the walk goes ahead of new requests after
+  eight cycles and only update and replay ops can still pass it.
+  ``STATUS.WALK_BUSY`` is high from the fence until the last queued walk ends.
 
 Later requests for a poisoned line get error 8, except MakeInvalid, which
 clears the poison (rule 4 of section 8.3).
@@ -808,9 +837,10 @@ one line or one resource, or states that the order is free.
      - The line is written if both beats reached the data buffer before the
        fence, and is otherwise poisoned. Either outcome is correct.
    * - A fence and a unique grant (UC or UD) to the fenced cluster
-     - The line is poisoned if the grant reached the cluster, whether or not
-       its CompAck arrived before the fence. A grant still inside the home at
-       the fence may be dropped, and the line is then not poisoned.
+     - The line is poisoned if the grant was decided before the fence,
+       whether it reached the cluster or was still inside the home, and
+       whether or not its CompAck arrived (section 9.4). A request not yet
+       decided is discarded and leaves the line as it was.
    * - MakeInvalid and a ``LOST_CLEAR`` of one lost line
      - Whichever comes first removes the line, and the other changes nothing.
    * - ``LOST_CLEAR`` and a request for the same line
@@ -841,8 +871,9 @@ Word 0 holds the source in bits 31:28, the error code in bits 27:24, the
 cluster in bits 23:20 and an identifier in bits 19:8 (the transaction ID for
 an ingress error, the tracker index for a transaction error or a memory
 error, the set for a set-full error, and for a fence the waits that timed
-out: bit 8 a snoop, bit 9 write data or CompAck, bit 10 a downstream
-credit). Word 1 holds the line number. A fence caused by a wait other than a
+out: bit 8 a snoop response, bit 9 write data, of a write-back or of a
+snoop, or CompAck, bit 10 a downstream credit). Word 1 holds the line
+number. A fence caused by a wait other than a
 snoop is logged as a timeout entry followed by the fence entry, and a snoop
 timeout is logged by itself when it happens. An entry that arrives while the
 log is full is lost and sets the overflow flag.
