@@ -60,6 +60,7 @@ package cghn_cluster_pkg;
   typedef struct {
     wdat_flit_t flit;
     line_key_t  line;
+    int         txid;
     bit         wb_last;
     int         bad_sources;
     bit         bad_optional;
@@ -899,7 +900,7 @@ package cghn_cluster_pkg;
 
       // The specification clears the bit of an owner that writes back dirty
       // data, and leaves it open for clean or invalid data. Dirty data of a
-      // non-owner is logged once for the line or per beat.
+      // non-owner is logged once, as an illegal request.
       if (wbb_illegal.exists(line) || data_state != WDAT_DIRTY) rm.presence_unsure(line);
       else rm.presence_clear(id, line);
       for (int beat = 0; beat < BEATS; beat++) begin
@@ -910,9 +911,9 @@ package cghn_cluster_pkg;
         item.flit          = wdat_with_parity(item.flit);
         item.wb_last       = beat == BEATS - 1;
         item.line          = line;
-        item.bad_sources   = wbb_illegal.exists(line) ?
-            (1 << SYN_ILLEGAL) | (1 << SYN_BAD_WDAT) : 0;
-        item.bad_optional  = beat != 0;
+        item.txid          = txn.txid;
+        item.bad_sources   = wbb_illegal.exists(line) && beat == 0 ? 1 << SYN_ILLEGAL : 0;
+        item.bad_optional  = 1'b0;
         push_wdat(item);
       end
       wbb_state.delete(line);
@@ -1081,9 +1082,9 @@ package cghn_cluster_pkg;
       late = fatal_allowed() && late_snoop_pct != 0 && $urandom_range(99) < late_snoop_pct;
       no_data = !late && fatal_allowed() && data_state != WDAT_INVALID && missing_data_pct != 0 &&
           $urandom_range(99) < missing_data_pct;
-      // Snoop data that never comes may count as a snoop or a write data wait
+      // Snoop data that never comes is a write data wait
       if (late || no_data) begin
-        note_fatal(received, no_data ? 3 : 1);
+        note_fatal(received, no_data ? 2 : 1);
         if (data_state != WDAT_INVALID) begin
           withheld[line] = (withheld.exists(line) && withheld[line]) || data_state == WDAT_DIRTY;
         end
@@ -1323,7 +1324,7 @@ package cghn_cluster_pkg;
       case (item.fault)
         FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER, FAULT_NO_CREDIT, FAULT_DUP_ID: begin
           int tag;
-          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h3f,
+          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h43f,
                                longint'(item.line), 1'b1, item.fault.name());
           if (item.fault != FAULT_DUP_ID && txns.exists(txid)) txns[txid].synd_tag = tag;
         end
@@ -1343,8 +1344,8 @@ package cghn_cluster_pkg;
                            longint'(32'(item.flit)), 1'b1, "refused SRSP", 1'b1));
     endfunction
 
-    // Dirty data of a non-owner may be logged as illegal or as bad write
-    // data, and the specification names no identifier for the first
+    // Dirty data of a non-owner is logged once as an illegal request, with
+    // the write-back's transaction ID and line
     function void expect_wdat_synd(wdat_item_t item);
       if (item.bad_sources == 0) return;
       if (item.bad_sources == (1 << SYN_BAD_WDAT)) begin
@@ -1352,7 +1353,8 @@ package cghn_cluster_pkg;
                              longint'(32'(item.flit[$bits(wdat_flit_t)-1:DATA_W])),
                              !item.bad_optional, "refused WDAT", 1'b1));
       end else begin
-        void'(rm.expect_synd(item.bad_sources, -1, id, -1, 0, -1, !item.bad_optional,
+        void'(rm.expect_synd(item.bad_sources, int'(ERR_ILLEGAL), id, item.txid, 'h3f,
+                             longint'(item.line), !item.bad_optional,
                              "dirty data of a non-owner"));
       end
     endfunction
@@ -1441,11 +1443,17 @@ package cghn_cluster_pkg;
       dirty_sent_line.delete();
       dirty_sent_cycle.delete();
 
-      // The home may count a unique grant that it could not deliver as
-      // given, and then poisons the line
+      // A unique grant poisons its line once decided, delivered or not. A
+      // grant seen at the port was decided. Whether the home had decided one
+      // for a request sent earlier is not seen at the ports, and a request
+      // never sent has none.
       foreach (txns[i]) begin
         if (txns[i].holds_line && txns[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
-          rm.poison_maybe(txns[i].line);
+          if (txns[i].beat0_seen && txns[i].grant inside {GRANT_UC, GRANT_UD}) begin
+            rm.unique_grant_fenced(txns[i].line);
+          end else if (txns[i].sent != 0) begin
+            rm.poison_maybe(txns[i].line);
+          end
         end
       end
 

@@ -395,6 +395,12 @@ package cghn_ref_pkg;
       poison_after.delete(line);
     endfunction
 
+    // A unique grant that the fenced cluster was seen to get poisons the
+    // line for every request sent after the fence
+    function void unique_grant_fenced(line_key_t line);
+      if (!poison_dirty.exists(line)) poison_after[line] = cycle;
+    endfunction
+
     function void poison_maybe(line_key_t line);
       poison_may[line]       = 1'b1;
       poison_may_since[line] = cycle;

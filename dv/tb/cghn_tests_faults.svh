@@ -17,6 +17,12 @@
   localparam int HEALTHY_OPS   = 1500;
   localparam int FAULTY_OPS    = 1000000;
 
+  // Fence walk limits of the specification: cycles beyond SF_SETS on an
+  // idle block, and cycles a set under traffic
+  localparam int WALK_IDLE_EXTRA     = 8;
+  localparam int WALK_CYCLES_PER_SET = 16;
+  localparam int WALK_POLL           = 64;
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -157,6 +163,38 @@
           fail($sformatf("cluster %0d missed a wait at cycle %0d and is not fenced after %0d cycles",
                          c, cl[c].owed_since, cycle - cl[c].owed_since));
         end
+      end
+    end
+  endtask
+
+  // Walks run one at a time, so each fence moves the end of the last walk
+  // on by one walk's limit. A fence seen just before a poll may not have set
+  // WALK_BUSY yet, so a low bit ends the count only after a margin.
+  task automatic fault_walk_monitor();
+    logic [31:0] status;
+    int          seen[N_CLUSTERS];
+    longint      deadline;
+    longint      last_fence;
+    deadline   = -1;
+    last_fence = -1;
+    for (int c = 0; c < N_CLUSTERS; c++) seen[c] = cl[c].fences;
+    while (fault_running) begin
+      cycles(WALK_POLL);
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (cl[c].fences == seen[c]) continue;
+        seen[c] = cl[c].fences;
+        deadline = (deadline > cl[c].fence_cycle ? deadline : cl[c].fence_cycle) +
+            longint'(WALK_CYCLES_PER_SET) * SF_SETS;
+        if (cl[c].fence_cycle > last_fence) last_fence = cl[c].fence_cycle;
+      end
+      if (deadline < 0) continue;
+      reg_read(REG_STATUS, status);
+      if (!status[STATUS_WALK_BUSY] && cycle - last_fence > FENCE_SLACK) begin
+        deadline = -1;
+      end else if (status[STATUS_WALK_BUSY] && cycle > deadline) begin
+        fail($sformatf("fence walk still busy at %0d, %0d cycles a set after each fence allowed",
+                       cycle, WALK_CYCLES_PER_SET));
+        deadline = -1;
       end
     end
   endtask
@@ -337,6 +375,7 @@
     fork
       fault_log_process();
       fault_fence_monitor();
+      fault_walk_monitor();
     join_none
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (!faulty[c]) continue;
