@@ -576,6 +576,41 @@ scrub lock          A scrub probe of the set is taken with the admission
                     once more, within 16 cycles.
 ==================  ============================================================
 
+3.7 Fault outcome rules
+-----------------------
+
+The tests below pin one outcome where a fault could be read two ways. Each
+runs at the default and smallest builds. The fault tests of section 3.2
+check the same rules in random traffic: a fence entry names write data alone
+for missing snoop data, dirty write data of a non-owner gives one illegal
+entry with its transaction ID and line, no ingress entry marks a dropped
+error response, a unique grant seen at the port before a fence poisons its
+line, and every fence walk ends within 16 cycles a set of its start.
+
+===============================  ===========================================================  ==============
+Test                             Stimulus and check                                           Section
+===============================  ===========================================================  ==============
+``case_spec_undelivered_grant``  the last cluster keeps its one DAT credit back. A UC grant   9.4, 11
+                                 whose first beat left, a ReadUnique served from memory and
+                                 one served by a dirty owner, both held in the home, are
+                                 poisoned by the credit fence. A held SC grant is not.
+``case_spec_snoop_data_wait``    an owner answers a snoop with data and sends none, dirty     9.3, 13.1
+                                 and clean: a timeout entry and a fence entry that name
+                                 write data alone. An owner that never answers gets a fence
+                                 entry naming the snoop.
+``case_spec_nonowner_dirty``     a sharer of an SC line writes back dirty data, beside        8.3, 9.1
+                                 another sharer and alone: write grant, one illegal entry
+                                 with its transaction ID and line, no bad write data entry,
+                                 memory unchanged
+``case_spec_error_queue``        the last cluster keeps its one RSP credit back for 300       9.1, 13
+                                 cycles while it sends twelve requests with bad parity:
+                                 every request gets error 1, no entry marks a dropped
+                                 response, no fence
+``case_spec_fence_walk``         a fence on an idle block, then under heavy traffic of the    9.4
+                                 others: the walk ends within SF_SETS + 8 cycles, then
+                                 within 16 cycles a set
+===============================  ===========================================================  ==============
+
 4 Cover points
 ==============
 

@@ -1580,6 +1580,7 @@
   `include "cghn_tests_known.svh"
   `include "cghn_tests_pres.svh"
   `include "cghn_tests_rev.svh"
+  `include "cghn_tests_spec.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1649,6 +1650,11 @@
       "leave_snoop_pending":           test_leave_snoop_pending();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
+      "case_spec_undelivered_grant":   test_case_spec_undelivered_grant();
+      "case_spec_snoop_data_wait":     test_case_spec_snoop_data_wait();
+      "case_spec_nonowner_dirty":      test_case_spec_nonowner_dirty();
+      "case_spec_error_queue":         test_case_spec_error_queue();
+      "case_spec_fence_walk":          test_case_spec_fence_walk();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
