@@ -127,8 +127,9 @@ the request took effect.
 For entries of the ingress, identifier bit 11 marks an entry logged after
 earlier entries of the same cluster and channel were lost, and bit 10 marks a
 request sent without a credit whose error response was dropped because the
-cluster's error queue was full (section 9.1). The identifier holds the transaction ID in bits 5:0 for a
-refused request, and the tracker index for a bad SRSP or WDAT flit.
+cluster's error queue was full (section 9.1). The identifier holds the
+transaction ID in bits 5:0 for a refused request, and the tracker index for a
+bad SRSP or WDAT flit.
 
 A write to ``LOST_SELECT`` copies the entry it names into ``LOST_INFO`` and
 ``LOST_LINE`` in the cycle after its access phase, before a later access can
