@@ -1422,12 +1422,15 @@ package cghn_cluster_pkg;
       dirty_sent_cycle.delete();
 
       // A unique grant poisons its line once decided, delivered or not. A
-      // grant seen at the port was decided. Whether the home had decided one
-      // for a request sent earlier is not seen at the ports, and a request
-      // never sent has none.
+      // grant seen at the port was decided, and so was a ReadUnique or
+      // Upgrade whose memory read or snoop was seen. Otherwise whether the
+      // home had decided a request sent earlier is not seen at the ports,
+      // and a request never sent has no grant.
       foreach (txns[i]) begin
         if (txns[i].holds_line && txns[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
-          if (txns[i].beat0_seen && txns[i].grant inside {GRANT_UC, GRANT_UD}) begin
+          if ((txns[i].beat0_seen && txns[i].grant inside {GRANT_UC, GRANT_UD}) ||
+              (txns[i].sent != 0 && txns[i].op != REQ_READ_SHARED &&
+               rm.unique_decided(id, txns[i].line, txns[i].sent, cycle))) begin
             rm.unique_grant_fenced(txns[i].line);
           end else if (txns[i].sent != 0) begin
             rm.poison_maybe(txns[i].line);

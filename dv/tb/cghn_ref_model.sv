@@ -589,6 +589,42 @@ package cghn_ref_pkg;
     // the event
     localparam int ALONE_MARGIN = 64;
 
+    // Cycles between a decision seen at the ports and a fence that surely
+    // follows it
+    localparam int DECIDE_MARGIN = 4;
+
+    // A ReadUnique or Upgrade of a fenced cluster was decided before the
+    // fence if its line, with no other request on it since, was read from
+    // memory or snooped with SnpUnique or SnpInvalid a few cycles before the
+    // fence. Every such grant is unique.
+    function bit unique_decided(int cluster, line_key_t line, longint since, longint fence);
+      bit evidence;
+      if (!pending.exists(line) || pending[line] != 1 || mem_read_error.exists(line)) return 1'b0;
+      evidence = 1'b0;
+      if (ar_cycles.exists(line)) begin
+        foreach (ar_cycles[line][i]) begin
+          if (ar_cycles[line][i] >= since && ar_cycles[line][i] < fence - DECIDE_MARGIN) begin
+            evidence = 1'b1;
+          end
+        end
+      end
+      if (!notes.exists(line)) return evidence;
+      foreach (notes[line][i]) begin
+        note_t event_note;
+        event_note = notes[line][i];
+        if (event_note.cycle < since - ALONE_MARGIN) continue;
+        if (event_note.kind inside {NOTE_REQUEST, NOTE_END} && event_note.cluster != cluster) begin
+          return 1'b0;
+        end
+        if (event_note.kind inside {NOTE_SNOOP, NOTE_SNOOP_ODD} && event_note.cycle >= since &&
+            event_note.cycle < fence - DECIDE_MARGIN &&
+            event_note.op inside {int'(SNP_UNIQUE), int'(SNP_INVALID)}) begin
+          evidence = 1'b1;
+        end
+      end
+      return evidence;
+    endfunction
+
     // Checks the outcome that the outcome table fixes for a read or Upgrade
     // that met no other request, snoop or scrub query of its line. The
     // caller leaves out a request that found another one pending. The
