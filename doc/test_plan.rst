@@ -584,8 +584,12 @@ runs at the default and smallest builds. The fault tests of section 3.2
 check the same rules in random traffic: a fence entry names write data alone
 for missing snoop data, dirty write data of a non-owner gives one illegal
 entry with its transaction ID and line, no ingress entry marks a dropped
-error response, a unique grant seen at the port before a fence poisons its
-line, and every fence walk ends within 16 cycles a set of its start.
+error response, and every fence walk ends within 16 cycles a set of its
+start. A fenced cluster's unique grant that was seen at its port, or its
+ReadUnique or Upgrade whose memory read or snoop was seen with no other
+request on the line, must leave the line poisoned. For its other requests
+the ports do not show whether the home had decided them, so either outcome
+passes.
 
 ===============================  ===========================================================  ==============
 Test                             Stimulus and check                                           Section
