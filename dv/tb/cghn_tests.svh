@@ -1580,6 +1580,7 @@
   `include "cghn_tests_known.svh"
   `include "cghn_tests_pres.svh"
   `include "cghn_tests_rev.svh"
+  `include "cghn_tests_scrub.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1649,6 +1650,7 @@
       "leave_snoop_pending":           test_leave_snoop_pending();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
+      "case_scrub_crossing":           test_case_scrub_crossing();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
