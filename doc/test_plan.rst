@@ -212,6 +212,12 @@ remove, and the errors that poison or faults allow. Requests that meet on
 one line are served in an order that the specification leaves free, so for
 them only legality is checked.
 
+The home's side of a final response (the presence bits it sets or clears,
+the data that a MakeInvalid discards, and the memory and remaining copies
+checked at a Comp) is applied when the flit is on the requester's port,
+whether or not the requester takes it. A requester that goes silent after
+its request therefore cannot leave the model behind the home.
+
 3 Tests
 =======
 
@@ -260,6 +266,16 @@ Test                       Covers                                              S
 ``scrub_stale``            stale bits of dropped lines found by SnpQuery and   1, 8.3
                            cleared, and not snooped again
 ``scrub_crossing``         scrub queries meeting requests of the same line     11
+``case_scrub_crossing``    ReadShared (also of a stale line), ReadUnique,      11, 13
+                           WriteBackFull and MakeInvalid of a line in the set
+                           that the scrubber queries next, swept over 24
+                           cycles around the probe at intervals of 16 and 9.
+                           The outcome table holds either way, the line is
+                           queried exactly when the request came after the
+                           probe and is then served after the answer, and
+                           no poison, fence or error is seen. ``CNT_CLEARS``
+                           equals the queries answered I, and ``CNT_PROBES``
+                           less ``CNT_DEFERRED`` the intervals enabled.
 ``sf_victim``              a set with twice as many lines as ways, victims     8.4, 11
                            with live transactions on the set
 ``fence_dirty_lines``      a cluster fenced while it owns dirty lines, error   9.4
