@@ -1617,6 +1617,7 @@
   `include "cghn_tests_pres.svh"
   `include "cghn_tests_rev.svh"
   `include "cghn_tests_spec.svh"
+  `include "cghn_tests_scrub.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1691,6 +1692,7 @@
       "case_spec_nonowner_dirty":      test_case_spec_nonowner_dirty();
       "case_spec_error_queue":         test_case_spec_error_queue();
       "case_spec_fence_walk":          test_case_spec_fence_walk();
+      "case_scrub_crossing":           test_case_scrub_crossing();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
