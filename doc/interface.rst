@@ -682,8 +682,9 @@ Fencing cluster F does the following:
   poisoned. Walks of fences and leaves run one at a time. A walk ends within
   SF_SETS + 8 cycles of its fence on a block with no other work. Under any
   traffic it ends within 16 cycles a set of its start (32,768 cycles at the
-  default), because each step of the walk goes ahead of new requests after
-  eight cycles and only update and replay ops can still pass it.
+  default). Each step of the walk goes ahead of new requests once it has
+  waited eight cycles, and the rest of the limit leaves room for the update
+  and replay ops that can still pass it.
   ``STATUS.WALK_BUSY`` is high from the fence until the last queued walk ends.
 
 Later requests for a poisoned line get error 8, except MakeInvalid, which
