@@ -38,20 +38,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        1 and 2 at the max build and seeds 1 to 10 at the mid build passed
        on the design before the leave fix and the array-read guards. The
        sweep was not run in Verilator.
-   * - Reference model and a silent requester
-     - ``fault_mix`` at the max build, seed 10, fails a CleanShared memory
-       check. The faulty cluster's MakeInvalid discarded a healthy owner's
-       dirty line as specified, but the cluster went silent before its Comp,
-       and the reference model applies a MakeInvalid only when its requester
-       takes the Comp. The model then keeps the discarded value. The design
-       is correct. The run is carried by name and is not in ``top.list``.
-   * - Scrub crossing at the smallest build
-     - ``scrub_crossing`` at the min build meets a scrub query with a request
-       of its line only about three times a run, so seeds 2 and 4 saw none
-       and failed. The test now runs up to four rounds of traffic, and both
-       seeds pass in the four-state simulator on the release RTL, but they
-       were not rerun in Verilator, so they stay listed. The stimulus still
-       needs a directed crossing.
    * - Presence check and scrub moves
      - ``lost_readout`` at the default build, seed 1, failed in Verilator
        because the presence check ran four cycles before the SnpCleanInvalid
@@ -75,15 +61,18 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
      - No directed case places a fence between a CompAck and the retirement
        of its entry, or fails the memory write of a fenced requester's
        collected dirty data. Only the random fault tests can reach them.
-   * - Specification gaps found by the fault tests
-     - The tests accept both readings where the specification is silent:
-       whether a unique grant that was decided but never delivered to a
-       fenced requester poisons its line, whether missing snoop data is
-       logged as a snoop wait or a write-data wait, whether dirty write data
-       from a non-owner is logged as an illegal request or as unexpected data,
-       the size of the error queue that may drop an error response, and how
-       long a fence walk may take (11,000 to 14,000 cycles were seen at the
-       default build under traffic).
+   * - Error responses dropped by the ingress
+     - ``case_spec_error_queue`` fails. A cluster that keeps its RSP
+       credits back inside the timeout and sends more than five refused
+       requests loses the error responses of the rest (identifier bit 10 in
+       their log entries), although section 9.1 gives every request sent
+       with a credit its response, so those transaction IDs are never
+       answered.
+   * - Fenced requests without a grant at the port
+     - Sections 9.1, 9.3, 9.4 and 13.1 state one outcome for each fault, and
+       the fault tests accept only it. For a fenced requester's request that
+       got no grant at its port, the tests still accept either outcome,
+       because whether the home had decided it is not seen at the ports.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 9, requests only) are bounded, not full.
@@ -213,3 +202,18 @@ named.
        lookup parks behind a scrub lock of its set and replays without one,
        from the lookups, snoops and memory requests that leave the tracker.
        Row m32 is killed by it and runs in ``make mutants-ci``.
+   * - Reference model and a silent requester
+     - The model applies the home's side of each final response when the
+       flit is on the requester's port, whether or not the requester takes
+       it (``fault_mix`` at the max build, seed 10, in the four-state
+       simulator).
+   * - Scrub crossing at the smallest build
+     - ``case_scrub_crossing`` places each common request kind on the line
+       of a scrub query at two scrub rates, and ``scrub_crossing`` seeds 2
+       and 4 at the min build pass in both simulators.
+   * - Fault outcomes accepted two ways
+     - Sections 9.1, 9.3, 9.4 and 13.1 state one rule for undelivered unique
+       grants, missing snoop data, dirty data of a non-owner, the error
+       queue and the fence walk length, and the fault tests accept only it
+       (``case_spec_undelivered_grant``, ``case_spec_snoop_data_wait``,
+       ``case_spec_nonowner_dirty``, ``case_spec_fence_walk``).
