@@ -360,8 +360,11 @@ The checks below are added to those of section 2.
 * A line whose snoop data was held back dirty answers error 8 until
   MakeInvalid.
 * Every log entry matches a fault or an allowed event (poison, set full,
-  flits of a fenced cluster), the log never overflows, and ``CNT_FENCES``
-  and ``CNT_ERRORS`` equal the fences and entries seen.
+  flits of a fenced cluster), and every entry that a fault requires is
+  found by the end of the run. The log may overflow when requests that
+  waited behind a fenced owner meet its poison together, faster than the log
+  drains. ``CNT_FENCES`` equals the fences seen, and ``CNT_ERRORS`` equals
+  the entries seen, or exceeds them after an overflow.
 
 Entries whose identifier or SYND1 differ from section 13 are counted and
 fail the run at its end, so that the other checks still run. A flit sent to
