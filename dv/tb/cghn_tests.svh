@@ -1618,6 +1618,7 @@
   `include "cghn_tests_rev.svh"
   `include "cghn_tests_spec.svh"
   `include "cghn_tests_scrub.svh"
+  `include "cghn_tests_snoopw.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1693,6 +1694,7 @@
       "case_spec_error_queue":         test_case_spec_error_queue();
       "case_spec_fence_walk":          test_case_spec_fence_walk();
       "case_scrub_crossing":           test_case_scrub_crossing();
+      "snoop_withhold_traffic":        test_snoop_withhold_traffic();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
