@@ -51,12 +51,18 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        elsewhere can leave a channel unreached, and it counts stopped flits
        from internal signals of the snoop ports and data queues, because no
        port shows a flit that did not leave.
-   * - Snoop wait bound under traffic
-     - Section 7.4 bounds the snoop wait from port events only on a block
-       with no other work. Under traffic the wait also holds admission,
-       snoop filter slots and earlier transactions of the line, which no
-       port-level term bounds per cluster. ``snoop_wait`` and
-       ``snoop_wait_ports`` run with F = Z = 0 only.
+   * - Snoop wait under traffic
+     - Section 7.4 bounds the snoop wait from port events only on an idle
+       block. Under traffic it requires that a cluster keeping its SNP
+       credits back does not lengthen the other clusters' snoop waits (mean
+       within N_CLUSTERS cycles, 99th percentile within 4 x N_CLUSTERS).
+       ``snoop_withhold_traffic`` fails it. When that cluster has more
+       requests waiting on its own back-invalidations than its share of
+       internal entries, the mean wait goes from 60.71 to 109.63 cycles and
+       the 99th percentile from 106 to 195 at the default build (104.47 to
+       196.89 and 169 to 333 at the mid build, seed 1, four-state). A request
+       that allocates in a set whose victim that cluster holds is not
+       covered and not measured.
    * - Fence windows without a directed case
      - No directed case places a fence between a CompAck and the retirement
        of its entry, or fails the memory write of a fenced requester's
