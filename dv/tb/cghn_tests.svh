@@ -1616,6 +1616,8 @@
   `include "cghn_tests_known.svh"
   `include "cghn_tests_pres.svh"
   `include "cghn_tests_rev.svh"
+  `include "cghn_tests_spec.svh"
+  `include "cghn_tests_scrub.svh"
   `include "cghn_tests_snoopw.svh"
 
   // ==========================================================================
@@ -1686,6 +1688,12 @@
       "leave_snoop_pending":           test_leave_snoop_pending();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
+      "case_spec_undelivered_grant":   test_case_spec_undelivered_grant();
+      "case_spec_snoop_data_wait":     test_case_spec_snoop_data_wait();
+      "case_spec_nonowner_dirty":      test_case_spec_nonowner_dirty();
+      "case_spec_error_queue":         test_case_spec_error_queue();
+      "case_spec_fence_walk":          test_case_spec_fence_walk();
+      "case_scrub_crossing":           test_case_scrub_crossing();
       "snoop_withhold_traffic":        test_snoop_withhold_traffic();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
