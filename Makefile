@@ -250,14 +250,19 @@ VL_BUILD_JOBS    ?= 2
 VL_BUILD_TIMEOUT ?= 2400
 VL_UNIT_SEED     := 1
 
-# Models are compiled without C++ optimisation, which builds them in less
-# than half the time; the tests are short, so the slower model costs less.
-VL_CXX_OPT       ?= -O0
+# The per-cycle code of a model and the runtime library are compiled at
+# -O1, because unoptimised the largest build runs past the test limit. -O1
+# runs the model as fast as -Os and compiles in less time. The run-once code
+# (initial values and coverage set-up) is half of the C++ and stays
+# unoptimised to keep the build short.
+VL_OPT_FAST      ?= -O1
+VL_OPT_SLOW      ?= -O0
+VL_OPT_GLOBAL    ?= -O1
 VL_TEST_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps \
                     -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VL_BUILD_JOBS) \
-                    -MAKEFLAGS 'OPT_FAST=$(VL_CXX_OPT) OPT_SLOW=$(VL_CXX_OPT) \
-                    OPT_GLOBAL=$(VL_CXX_OPT)'
+                    -MAKEFLAGS 'OPT_FAST=$(VL_OPT_FAST) OPT_SLOW=$(VL_OPT_SLOW) \
+                    OPT_GLOBAL=$(VL_OPT_GLOBAL)'
 
 vl_run_flags      = +verilator+seed+$1 +verilator+rand+reset+2 \
                     +verilator+coverage+file+$(VL_DIR)/coverage/$2.dat
