@@ -89,25 +89,10 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        for that case is modelled and not shown to be needed. The snoop
        filter's own testbench covers the bypass patterns that depend on
        exact cycle placement.
-   * - Test-sequence code size
-     - The top-level testbench's test sequences compile in Verilator into one
-       function of about 38 MB, because the presence check is inlined into
-       every call site. It is built without C++ optimisation, which sets the
-       build time of every top-level model.
    * - Stale bits with small caches
      - ``stale_bits_stress`` caches 384 lines in 16,384 entries, so most
        entries are stale by construction. It measures about 40% and is
        carried as a known failure. The target is measured by ``stale_bits``.
-   * - Verilator run time at the largest build
-     - ``random_mix``, ``sf_victim``, ``fault_recoverable``, ``fault_fatal``,
-       ``fault_dup_full_load``, ``fault_mix`` and ``case_fence_victim_owner``
-       at the max build run past the 300 s test limit in Verilator, whose
-       top-level models are built without C++ optimisation (``random_mix``
-       needs about 476 s of CPU). They pass in the four-state simulator in
-       the same CI run. Building the per-cycle code at ``-Os`` ran about five
-       times faster, but it pushed the four top-level builds past the
-       2,400 s build limit, so it is not used. The design's own evaluation
-       at 16 clusters and 128 tracker entries takes 98% of the run time.
    * - CI time
      - The last run of ``make ci`` on a clean clone took 41 minutes on the
        8-core machine with nothing else running, against the half-hour aim.
@@ -223,3 +208,14 @@ named.
        queue and the fence walk length, and the fault tests accept only it
        (``case_spec_undelivered_grant``, ``case_spec_snoop_data_wait``,
        ``case_spec_nonowner_dirty``, ``case_spec_fence_walk``).
+   * - Test-sequence code size
+     - The top-level test steps run from static class methods, which
+       Verilator compiles once instead of copying them into every call, so
+       the test sequences take 2.5 MB of C++ at the default build instead of
+       about 38 MB, and a top-level model verilates in under a minute.
+   * - Verilator run time at the largest build
+     - The per-cycle code of the Verilator models is compiled at ``-O1``.
+       ``random_mix``, ``sf_victim``, ``fault_recoverable``,
+       ``fault_fatal``, ``fault_dup_full_load``, ``fault_mix`` and
+       ``case_fence_victim_owner`` at the max build pass in Verilator within
+       the 300 s test limit (67 to 96 s of CPU each through ``make test``).
