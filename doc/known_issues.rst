@@ -30,11 +30,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        for the clock insertion delay of the neighbours. Crediting it is
        sound only if the SoC's clock tree is balanced with this block, which
        no document states.
-   * - Mutant m32
-     - ``make mutants`` kills 38 of the 39 rows. Row m32 (a retried lookup
-       behind a scrub lock replayed instead of parked) changes no outcome at
-       any port or register, so no top-level test can see it, and the
-       tracker testbench does not check an entry's phase after such a retry.
    * - Seed sweep
      - ``make regress`` ran in the four-state simulator on the release RTL
        at the min build (seeds 1 to 10 of every test, 80 of 80 passed), the
@@ -43,20 +38,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        1 and 2 at the max build and seeds 1 to 10 at the mid build passed
        on the design before the leave fix and the array-read guards. The
        sweep was not run in Verilator.
-   * - Reference model and a silent requester
-     - ``fault_mix`` at the max build, seed 10, fails a CleanShared memory
-       check. The faulty cluster's MakeInvalid discarded a healthy owner's
-       dirty line as specified, but the cluster went silent before its Comp,
-       and the reference model applies a MakeInvalid only when its requester
-       takes the Comp. The model then keeps the discarded value. The design
-       is correct. The run is carried by name and is not in ``top.list``.
-   * - Scrub crossing at the smallest build
-     - ``scrub_crossing`` at the min build meets a scrub query with a request
-       of its line only about three times a run, so seeds 2 and 4 saw none
-       and failed. The test now runs up to four rounds of traffic, and both
-       seeds pass in the four-state simulator on the release RTL, but they
-       were not rerun in Verilator, so they stay listed. The stimulus still
-       needs a directed crossing.
    * - Presence check and scrub moves
      - ``lost_readout`` at the default build, seed 1, failed in Verilator
        because the presence check ran four cycles before the SnpCleanInvalid
@@ -70,25 +51,34 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        elsewhere can leave a channel unreached, and it counts stopped flits
        from internal signals of the snoop ports and data queues, because no
        port shows a flit that did not leave.
-   * - Snoop wait bound under traffic
-     - Section 7.4 bounds the snoop wait from port events only on a block
-       with no other work. Under traffic the wait also holds admission,
-       snoop filter slots and earlier transactions of the line, which no
-       port-level term bounds per cluster. ``snoop_wait`` and
-       ``snoop_wait_ports`` run with F = Z = 0 only.
+   * - Snoop wait under traffic
+     - Section 7.4 bounds the snoop wait from port events only on an idle
+       block. Under traffic it requires that a cluster keeping its SNP
+       credits back does not lengthen the other clusters' snoop waits (mean
+       within N_CLUSTERS cycles, 99th percentile within 4 x N_CLUSTERS).
+       ``snoop_withhold_traffic`` fails it. When that cluster has more
+       requests waiting on its own back-invalidations than its share of
+       internal entries, the mean wait goes from 60.71 to 109.63 cycles and
+       the 99th percentile from 106 to 195 at the default build (104.47 to
+       196.89 and 169 to 333 at the mid build, seed 1, four-state). A request
+       that allocates in a set whose victim that cluster holds is not
+       covered and not measured.
    * - Fence windows without a directed case
      - No directed case places a fence between a CompAck and the retirement
        of its entry, or fails the memory write of a fenced requester's
        collected dirty data. Only the random fault tests can reach them.
-   * - Specification gaps found by the fault tests
-     - The tests accept both readings where the specification is silent:
-       whether a unique grant that was decided but never delivered to a
-       fenced requester poisons its line, whether missing snoop data is
-       logged as a snoop wait or a write-data wait, whether dirty write data
-       from a non-owner is logged as an illegal request or as unexpected data,
-       the size of the error queue that may drop an error response, and how
-       long a fence walk may take (11,000 to 14,000 cycles were seen at the
-       default build under traffic).
+   * - Error responses dropped by the ingress
+     - ``case_spec_error_queue`` fails. A cluster that keeps its RSP
+       credits back inside the timeout and sends more than five refused
+       requests loses the error responses of the rest (identifier bit 10 in
+       their log entries), although section 9.1 gives every request sent
+       with a credit its response, so those transaction IDs are never
+       answered.
+   * - Fenced requests without a grant at the port
+     - Sections 9.1, 9.3, 9.4 and 13.1 state one outcome for each fault, and
+       the fault tests accept only it. For a fenced requester's request that
+       got no grant at its port, the tests still accept either outcome,
+       because whether the home had decided it is not seen at the ports.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 9, requests only) are bounded, not full.
@@ -213,3 +203,23 @@ named.
    * - Snoop filter testbench in Verilator
      - Its per-cycle model runs from class functions, so Verilator no longer
        copies it into every call site, and the build takes about two minutes.
+   * - Mutant m32
+     - The tracker testbench's ``case_retry_scrub`` checks that a retried
+       lookup parks behind a scrub lock of its set and replays without one,
+       from the lookups, snoops and memory requests that leave the tracker.
+       Row m32 is killed by it and runs in ``make mutants-ci``.
+   * - Reference model and a silent requester
+     - The model applies the home's side of each final response when the
+       flit is on the requester's port, whether or not the requester takes
+       it (``fault_mix`` at the max build, seed 10, in the four-state
+       simulator).
+   * - Scrub crossing at the smallest build
+     - ``case_scrub_crossing`` places each common request kind on the line
+       of a scrub query at two scrub rates, and ``scrub_crossing`` seeds 2
+       and 4 at the min build pass in both simulators.
+   * - Fault outcomes accepted two ways
+     - Sections 9.1, 9.3, 9.4 and 13.1 state one rule for undelivered unique
+       grants, missing snoop data, dirty data of a non-owner, the error
+       queue and the fence walk length, and the fault tests accept only it
+       (``case_spec_undelivered_grant``, ``case_spec_snoop_data_wait``,
+       ``case_spec_nonowner_dirty``, ``case_spec_fence_walk``).
