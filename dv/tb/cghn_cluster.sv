@@ -38,6 +38,7 @@ package cghn_cluster_pkg;
     bit         alone_at_issue;
     longint     sent;
     bit         home_done;
+    bit         unique_at_port;
   endclass
 
   typedef struct {
@@ -1428,7 +1429,7 @@ package cghn_cluster_pkg;
       // and a request never sent has no grant.
       foreach (txns[i]) begin
         if (txns[i].holds_line && txns[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
-          if ((txns[i].beat0_seen && txns[i].grant inside {GRANT_UC, GRANT_UD}) ||
+          if (txns[i].unique_at_port ||
               (txns[i].sent != 0 && txns[i].op != REQ_READ_SHARED &&
                rm.unique_decided(id, txns[i].line, txns[i].sent, cycle))) begin
             rm.unique_grant_fenced(txns[i].line);
@@ -1587,6 +1588,9 @@ package cghn_cluster_pkg;
         RSP_COMP: begin
           if (counts_served(txn)) begin
             txn.home_done = 1'b1;
+            if (txn.op == REQ_UPGRADE && flit.grant inside {GRANT_UC, GRANT_UD}) begin
+              txn.unique_at_port = 1'b1;
+            end
             rm.home_comp(id, txn.op, txn.line, txn.issued, txn.sent, flit.grant);
           end
         end
@@ -1598,6 +1602,7 @@ package cghn_cluster_pkg;
     endfunction
 
     function void home_dat(cghn_txn txn, dat_flit_t flit);
+      if (txn != null && flit.grant inside {GRANT_UC, GRANT_UD}) txn.unique_at_port = 1'b1;
       if (txn == null || flit.beat != 1'b1 || !counts_served(txn)) return;
       if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
       txn.home_done = 1'b1;
