@@ -13,6 +13,12 @@ module cghn_ing_req_props
     input logic                             fen_ing_join,
     input logic                             accept_s1,
     input logic                             refuse_s1,
+    input logic                             check_refuse_s1,
+    input logic                             ing_err_full,
+    input logic                             in_push_ready,
+    input logic                             in_push,
+    input logic                             in_pop,
+    input logic [$clog2(REQ_CREDITS+1)-1:0] in_count,
     input logic                             ing_set_valid_s1,
     input logic                             fifo_push_ready,
     input logic                             fifo_push,
@@ -29,6 +35,9 @@ module cghn_ing_req_props
   logic [COUNT_W-1:0] fifo_count_q;
   logic               push_q;
   logic               pop_q;
+  logic [COUNT_W-1:0] in_count_q;
+  logic               in_push_q;
+  logic               in_pop_q;
   logic               refuse_q;
   int                 held_q;
 
@@ -82,12 +91,18 @@ module cghn_ing_req_props
       fifo_count_q <= '0;
       push_q       <= 1'b0;
       pop_q        <= 1'b0;
+      in_count_q   <= '0;
+      in_push_q    <= 1'b0;
+      in_pop_q     <= 1'b0;
       refuse_q     <= 1'b0;
     end else begin
       active_q     <= fen_ing_active;
       fifo_count_q <= fifo_count;
       push_q       <= fifo_push;
       pop_q        <= fifo_pop;
+      in_count_q   <= in_count;
+      in_push_q    <= in_push;
+      in_pop_q     <= in_pop;
       refuse_q     <= refuse_s1;
     end
   end
@@ -103,13 +118,16 @@ module cghn_ing_req_props
       assert (!refuse_s1 || (!accept_s1 && !ing_set_valid_s1));
       assert (ing_set_valid_s1 == accept_s1);
       assert (!hn_cl_req_credit || fen_ing_active);
-      assert (!fen_ing_join || (fifo_count == '0));
+      assert (!fen_ing_join || ((fifo_count == '0) && (in_count == '0)));
+      assert (!in_push || in_push_ready);
+      assert (!check_refuse_s1 || !ing_err_full);
       assert (accept_s1 == (fifo_push || bypass_take_s1));
       assert (!(fifo_push && bypass_take_s1));
       assert (!bypass_take_s1 || (fifo_count == '0));
     end
     if (rst_n && !first_q) begin
       assert (fifo_count == fifo_count_q + COUNT_W'(push_q) - COUNT_W'(pop_q));
+      assert (in_count == in_count_q + COUNT_W'(in_push_q) - COUNT_W'(in_pop_q));
     end
   end
 
@@ -124,6 +142,12 @@ bind cghn_ing_req cghn_ing_req_props u_cghn_ing_req_props (
     .fen_ing_join    (fen_ing_join),
     .accept_s1       (accept_s1),
     .refuse_s1       (refuse_s1),
+    .check_refuse_s1 (check_refuse_s1),
+    .ing_err_full    (ing_err_full),
+    .in_push_ready   (in_push_ready),
+    .in_push         (in_push),
+    .in_pop          (in_pop),
+    .in_count        (in_count),
     .ing_set_valid_s1(ing_set_valid_s1),
     .fifo_push_ready (fifo_push_ready),
     .fifo_push       (fifo_push),

@@ -5,15 +5,17 @@
 module cghn_ingress_props
   import cghn_pkg::*;
 (
-    input logic    clk,
-    input logic    rst_n,
-    input cl_vec_t fen_all_active,
-    input cl_vec_t id_set_valid_s1,
-    input txid_t   id_set_txn_s1          [N_CLUSTERS],
-    input cl_vec_t rsp_ing_rsp_free_valid,
-    input txid_t   rsp_ing_rsp_free_txn   [N_CLUSTERS],
-    input cl_vec_t rsp_ing_dat_free_valid,
-    input txid_t   rsp_ing_dat_free_txn   [N_CLUSTERS]
+    input logic     clk,
+    input logic     rst_n,
+    input cl_vec_t  fen_all_active,
+    input cl_vec_t  id_set_valid_s1,
+    input txid_t    id_set_txn_s1         [N_CLUSTERS],
+    input cl_vec_t  rsp_ing_rsp_free_valid,
+    input txid_t    rsp_ing_rsp_free_txn  [N_CLUSTERS],
+    input cl_vec_t  rsp_ing_dat_free_valid,
+    input txid_t    rsp_ing_dat_free_txn  [N_CLUSTERS],
+    input cl_vec_t  err_lost_s1,
+    input ing_err_t err_s1                [N_CLUSTERS]
 );
 
   logic    first_q;
@@ -70,6 +72,9 @@ module cghn_ingress_props
   always_comb begin
     if (rst_n) begin
       assert ((watch_set & watch_live_q) == '0);
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        assert (!err_lost_s1[c] || (err_s1[c].err == ERR_NO_CREDIT));
+      end
     end
   end
 
@@ -84,5 +89,7 @@ bind cghn_ingress cghn_ingress_props u_cghn_ingress_props (
     .rsp_ing_rsp_free_valid(rsp_ing_rsp_free_valid),
     .rsp_ing_rsp_free_txn  (rsp_ing_rsp_free_txn),
     .rsp_ing_dat_free_valid(rsp_ing_dat_free_valid),
-    .rsp_ing_dat_free_txn  (rsp_ing_dat_free_txn)
+    .rsp_ing_dat_free_txn  (rsp_ing_dat_free_txn),
+    .err_lost_s1           (err_lost_s1),
+    .err_s1                (err_s1)
 );

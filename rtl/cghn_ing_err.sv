@@ -9,8 +9,10 @@ module cghn_ing_err
 ) (
     input  logic     clk,
     input  logic     rst_n,
+    input  cl_vec_t  fen_all_active,
     input  cl_vec_t  ing_err_valid_s1,
     input  ing_err_t ing_err_s1       [N_CLUSTERS],
+    output cl_vec_t  ing_err_full,
     output cl_vec_t  ing_err_lost_s1,
     output logic     ing_rsp_err_valid,
     output ing_err_t ing_rsp_err,
@@ -21,6 +23,7 @@ module cghn_ing_err
 
   cl_vec_t                push_ready;
   cl_vec_t                pop_valid;
+  cl_vec_t                pop;
   ing_err_t               head        [N_CLUSTERS];
   cl_vec_t                request;
   cl_vec_t                grant;
@@ -45,12 +48,15 @@ module cghn_ing_err
         .push_ready(push_ready[c]),
         .push_data (ing_err_s1[c]),
         .pop_valid (pop_valid[c]),
-        .pop_ready (grant[c]),
+        .pop_ready (pop[c]),
         .pop_data  (head[c]),
         .count     (count[c])
     );
   end
 
+  // A cluster out of coherency gets no response, so its queue is emptied
+  assign pop             = grant | (pop_valid & ~fen_all_active);
+  assign ing_err_full    = ~push_ready;
   assign ing_err_lost_s1 = ing_err_valid_s1 & ~push_ready;
 
   // ==========================================================================
@@ -59,7 +65,7 @@ module cghn_ing_err
 
   // Only a cluster whose response queue has room competes, so that one
   // cluster without downstream credits never holds the others.
-  assign request = pop_valid & rsp_ing_err_ready;
+  assign request         = pop_valid & rsp_ing_err_ready & fen_all_active;
 
   cghn_rr_arb #(
       .N(N_CLUSTERS)

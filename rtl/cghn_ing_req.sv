@@ -1,5 +1,5 @@
 // ============================================================================
-// cghn_ing_req.sv : request channel checks and FIFO of one cluster
+// cghn_ing_req.sv : request channel checks and FIFOs of one cluster
 // ============================================================================
 
 module cghn_ing_req
@@ -23,6 +23,7 @@ module cghn_ing_req
     input  logic      ing_lookup_in_use_s1,
     output logic      ing_set_valid_s1,
     output txid_t     ing_set_txn_s1,
+    input  logic      ing_err_full,
     output logic      ing_err_valid_s1,
     output ing_err_t  ing_err_s1,
     output logic      ing_synd_valid_s1,
@@ -31,15 +32,33 @@ module cghn_ing_req
 
   localparam int unsigned COUNT_W = $clog2(REQ_CREDITS + 1);
 
+  // Request with the result of the checks that need no state
+  typedef struct packed {
+    err_e     err;
+    ing_req_t req;
+  } in_entry_t;
+
   logic                    arrive_s0;
   logic                    arrive_credit_s0;
   logic                    valid_s1;
   logic                    credit_s1;
   req_flit_t               flit_s1;
   logic                    take_s1;
+  logic                    no_credit_s1;
+  logic                    enter_s1;
+  err_e                    flit_err_s1;
+  in_entry_t               entry_s1;
+  logic                    in_push;
+  logic                    in_pop_valid;
+  in_entry_t               in_pop_data;
+  logic                    in_pop;
+  logic                    head_valid_s1;
+  in_entry_t               head_s1;
+  logic                    check_s1;
   err_e                    err_s1;
   logic                    accept_s1;
   logic                    refuse_s1;
+  logic                    check_refuse_s1;
   ing_req_t                request_s1;
   logic                    bypass_s1;
   logic                    bypass_take_s1;
@@ -48,8 +67,10 @@ module cghn_ing_req
   ing_req_t                fifo_pop_data;
   logic                    fifo_pop;
   logic                    req_take;
-  // The credits keep the FIFO from overflowing
+  // The credits keep both FIFOs from overflowing
   /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                    in_push_ready;
+  (* unused *)logic      [COUNT_W-1:0] in_count;
   (* unused *)logic                    fifo_push_ready;
   (* unused *)logic      [COUNT_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -77,24 +98,75 @@ module cghn_ing_req
     end
   end
 
-  // ==========================================================================
-  // Checks
-  // ==========================================================================
+  assign take_s1      = valid_s1 && fen_ing_active;
+  assign no_credit_s1 = take_s1 && !credit_s1;
+  assign enter_s1     = take_s1 && credit_s1;
 
-  assign take_s1 = valid_s1 && fen_ing_active;
-  assign ing_lookup_txn_s1 = flit_s1.txn_id;
+  // ==========================================================================
+  // Flit checks
+  // ==========================================================================
 
   always_comb begin
-    if (!credit_s1) begin
-      err_s1 = ERR_NO_CREDIT;
-    end else if (^flit_s1) begin
-      err_s1 = ERR_PARITY;
+    if (^flit_s1) begin
+      flit_err_s1 = ERR_PARITY;
     end else if (flit_s1.op[3]) begin
-      err_s1 = ERR_OPCODE;
+      flit_err_s1 = ERR_OPCODE;
     end else if (flit_s1.addr[OFFSET_W-1:0] != '0) begin
-      err_s1 = ERR_FIELD;
+      flit_err_s1 = ERR_FIELD;
     end else if (flit_s1.addr[IL_LSB+:IL_W] != soc_hn_instance) begin
-      err_s1 = ERR_QUARTER;
+      flit_err_s1 = ERR_QUARTER;
+    end else begin
+      flit_err_s1 = ERR_NONE;
+    end
+  end
+
+  assign entry_s1 = '{
+          err: flit_err_s1,
+          req: '{op: flit_s1.op, txn_id: flit_s1.txn_id, line: addr_to_line(flit_s1.addr)}
+      };
+
+  // ==========================================================================
+  // Input buffer
+  // ==========================================================================
+
+  // Requests sent with a credit wait here while the cluster's error queue is
+  // full, so that a refusal always finds room for its error response. Their
+  // credits stay with the home until the queue drains. A flit that finds the
+  // buffer empty and the queue open is checked in its capture cycle.
+  assign head_valid_s1 = in_pop_valid || enter_s1;
+  assign head_s1 = in_pop_valid ? in_pop_data : entry_s1;
+
+  // A flit sent without a credit has no place in the buffer and takes the
+  // error port in its capture cycle, so the buffer head waits a cycle.
+  assign check_s1 = head_valid_s1 && fen_ing_active && !ing_err_full && !no_credit_s1;
+
+  assign in_push = enter_s1 && (in_pop_valid || !check_s1);
+  assign in_pop = in_pop_valid && (check_s1 || !fen_ing_active);
+
+  cghn_fifo #(
+      .DEPTH(REQ_CREDITS),
+      .WIDTH($bits(in_entry_t))
+  ) u_in_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(in_push),
+      .push_ready(in_push_ready),
+      .push_data (entry_s1),
+      .pop_valid (in_pop_valid),
+      .pop_ready (in_pop),
+      .pop_data  (in_pop_data),
+      .count     (in_count)
+  );
+
+  // ==========================================================================
+  // Transaction ID check
+  // ==========================================================================
+
+  assign ing_lookup_txn_s1 = head_s1.req.txn_id;
+
+  always_comb begin
+    if (head_s1.err != ERR_NONE) begin
+      err_s1 = head_s1.err;
     end else if (ing_lookup_in_use_s1) begin
       err_s1 = ERR_DUP_ID;
     end else begin
@@ -102,29 +174,25 @@ module cghn_ing_req
     end
   end
 
-  assign accept_s1 = take_s1 && (err_s1 == ERR_NONE);
-  assign refuse_s1 = take_s1 && (err_s1 != ERR_NONE);
+  assign accept_s1       = check_s1 && (err_s1 == ERR_NONE);
+  assign check_refuse_s1 = check_s1 && (err_s1 != ERR_NONE);
+  assign refuse_s1       = check_refuse_s1 || no_credit_s1;
+  assign request_s1      = head_s1.req;
 
   // ==========================================================================
   // Request FIFO
   // ==========================================================================
 
-  assign request_s1 = '{
-          op: flit_s1.op,
-          txn_id: flit_s1.txn_id,
-          line: addr_to_line(flit_s1.addr)
-      };
-
   // A request that finds the FIFO empty is offered to the tracker in its
   // check cycle and is written to the FIFO only if the tracker does not
   // take it, so the FIFO adds no cycle ahead of the admission register.
-  assign bypass_s1 = accept_s1 && !fifo_pop_valid;
-  assign bypass_take_s1 = bypass_s1 && trk_ing_req_ready;
-  assign fifo_push = accept_s1 && !bypass_take_s1;
+  assign bypass_s1       = accept_s1 && !fifo_pop_valid;
+  assign bypass_take_s1  = bypass_s1 && trk_ing_req_ready;
+  assign fifo_push       = accept_s1 && !bypass_take_s1;
 
   // A cluster that leaves coherency loses the requests still queued here, so
   // the FIFO drains while the cluster is inactive.
-  assign fifo_pop = fifo_pop_valid && (trk_ing_req_ready || !fen_ing_active);
+  assign fifo_pop        = fifo_pop_valid && (trk_ing_req_ready || !fen_ing_active);
 
   cghn_fifo #(
       .DEPTH(REQ_CREDITS),
@@ -142,19 +210,19 @@ module cghn_ing_req
   );
 
   assign ing_trk_req_valid   = (fifo_pop_valid && fen_ing_active) || bypass_s1;
-  assign ing_fen_req_pending = valid_s1 || fifo_pop_valid;
+  assign ing_fen_req_pending = valid_s1 || in_pop_valid || fifo_pop_valid;
   assign ing_trk_req         = fifo_pop_valid ? fifo_pop_data : request_s1;
   assign req_take            = ing_trk_req_valid && trk_ing_req_ready;
   assign ing_set_valid_s1    = accept_s1;
-  assign ing_set_txn_s1      = flit_s1.txn_id;
+  assign ing_set_txn_s1      = request_s1.txn_id;
 
   // ==========================================================================
   // Credits
   // ==========================================================================
 
-  // A refused request frees its credit at once. One sent without a credit
-  // consumed none.
-  assign credit_return       = {req_take, refuse_s1 && (err_s1 != ERR_NO_CREDIT)};
+  // A refused request frees its credit once it leaves the input buffer. One
+  // sent without a credit consumed none.
+  assign credit_return       = {req_take, check_refuse_s1};
 
   cghn_ing_credit #(
       .CREDITS(REQ_CREDITS)
@@ -174,16 +242,26 @@ module cghn_ing_req
   // ==========================================================================
 
   assign ing_err_valid_s1 = refuse_s1;
-  assign ing_err_s1 = '{cluster: cl_t'(CLUSTER), txn_id: flit_s1.txn_id, err: err_s1};
+
+  always_comb begin
+    if (no_credit_s1) begin
+      ing_err_s1 = '{cluster: cl_t'(CLUSTER), txn_id: entry_s1.req.txn_id, err: ERR_NO_CREDIT};
+    end else begin
+      ing_err_s1 = '{cluster: cl_t'(CLUSTER), txn_id: request_s1.txn_id, err: err_s1};
+    end
+  end
 
   assign ing_synd_valid_s1 = refuse_s1;
-  assign ing_synd_s1 = '{
-          src: SYN_INGRESS,
-          err: err_s1,
-          cluster: 4'(CLUSTER),
-          ident: 12'(flit_s1.txn_id),
-          rsvd: '0,
-          line: 32'(addr_to_line(flit_s1.addr))
-      };
+
+  always_comb begin
+    ing_synd_s1 = '{
+        src: SYN_INGRESS,
+        err: ing_err_s1.err,
+        cluster: 4'(CLUSTER),
+        ident: 12'(ing_err_s1.txn_id),
+        rsvd: '0,
+        line: 32'(no_credit_s1 ? entry_s1.req.line : request_s1.line)
+    };
+  end
 
 endmodule

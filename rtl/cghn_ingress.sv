@@ -49,8 +49,8 @@ module cghn_ingress
   localparam int unsigned IDS = 2 ** TXID_W;
   localparam int unsigned ERR_QUEUE_DEPTH = 2;
 
-  // Identifier bit that marks a refused request whose error response was
-  // dropped because the cluster's error queue was full
+  // Identifier bit that marks a request sent without a credit whose error
+  // response was dropped because the cluster's error queue was full
   localparam int unsigned RESP_LOST_BIT = 10;
 
   txid_t                          lookup_txn_s1       [  N_CLUSTERS];
@@ -63,6 +63,7 @@ module cghn_ingress
   /* verilator lint_on UNUSEDSIGNAL */
   cl_vec_t                        err_valid_s1;
   ing_err_t                       err_s1              [  N_CLUSTERS];
+  cl_vec_t                        err_full;
   cl_vec_t                        err_lost_s1;
   synd_t                          req_synd_s1         [  N_CLUSTERS];
   cl_vec_t                        req_synd_valid_s1;
@@ -98,6 +99,7 @@ module cghn_ingress
         .ing_lookup_in_use_s1(lookup_in_use_s1[c]),
         .ing_set_valid_s1    (id_set_valid_s1[c]),
         .ing_set_txn_s1      (id_set_txn_s1[c]),
+        .ing_err_full        (err_full[c]),
         .ing_err_valid_s1    (err_valid_s1[c]),
         .ing_err_s1          (err_s1[c]),
         .ing_synd_valid_s1   (req_synd_valid_s1[c]),
@@ -182,8 +184,10 @@ module cghn_ingress
   ) u_err (
       .clk              (clk),
       .rst_n            (rst_n),
+      .fen_all_active   (fen_all_active),
       .ing_err_valid_s1 (err_valid_s1),
       .ing_err_s1       (err_s1),
+      .ing_err_full     (err_full),
       .ing_err_lost_s1  (err_lost_s1),
       .ing_rsp_err_valid(ing_rsp_err_valid),
       .ing_rsp_err      (ing_rsp_err),

@@ -27,7 +27,10 @@ bind cghn_ingress cghn_ingress_chk u_cghn_ingress_chk (
     .dbuf_ing_wr_ready (dbuf_ing_wr_ready),
     .id_set_valid_s1   (id_set_valid_s1),
     .id_set_txn_s1     (id_set_txn_s1),
-    .id_in_use_q       (id_in_use_q)
+    .id_in_use_q       (id_in_use_q),
+    .err_valid_s1      (err_valid_s1),
+    .err_s1            (err_s1),
+    .err_lost_s1       (err_lost_s1)
 );
 
 bind cghn_rsp cghn_rsp_chk u_cghn_rsp_chk (

@@ -16,6 +16,12 @@ module cghn_ing_req_formal_sva
     input logic                             fen_ing_join,
     input logic                             accept_s1,
     input logic                             refuse_s1,
+    input logic                             check_refuse_s1,
+    input logic                             ing_err_full,
+    input logic                             in_push_ready,
+    input logic                             in_push,
+    input logic                             in_pop,
+    input logic [$clog2(REQ_CREDITS+1)-1:0] in_count,
     input logic                             ing_set_valid_s1,
     input logic                             fifo_push_ready,
     input logic                             fifo_push,
@@ -27,6 +33,7 @@ module cghn_ing_req_formal_sva
   localparam int unsigned COUNT_W = $clog2(REQ_CREDITS + 1);
 
   logic [COUNT_W-1:0] expected_count_q;
+  logic [COUNT_W-1:0] expected_in_count_q;
   int                 held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -41,9 +48,11 @@ module cghn_ing_req_formal_sva
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expected_count_q <= '0;
+      expected_count_q    <= '0;
+      expected_in_count_q <= '0;
     end else begin
-      expected_count_q <= fifo_count + COUNT_W'(fifo_push) - COUNT_W'(fifo_pop);
+      expected_count_q    <= fifo_count + COUNT_W'(fifo_push) - COUNT_W'(fifo_pop);
+      expected_in_count_q <= in_count + COUNT_W'(in_push) - COUNT_W'(in_pop);
     end
   end
 
@@ -62,8 +71,18 @@ module cghn_ing_req_formal_sva
   assert property (@(posedge clk) disable iff (!rst_n) hn_cl_req_credit |-> fen_ing_active)
   else $error("cghn_ing_req: credit outside coherency");
 
-  assert property (@(posedge clk) disable iff (!rst_n) fen_ing_join |-> fifo_count == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fen_ing_join |-> (fifo_count == '0) && (in_count == '0))
   else $error("cghn_ing_req: requests of an earlier session left at join");
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_push |-> in_push_ready)
+  else $error("cghn_ing_req: input buffer overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_count == expected_in_count_q)
+  else $error("cghn_ing_req: input buffer changed without a flit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_refuse_s1 |-> !ing_err_full)
+  else $error("cghn_ing_req: credited request refused while the error queue is full");
 
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count == expected_count_q)
   else $error("cghn_ing_req: request FIFO changed without admission");

@@ -31,7 +31,10 @@ module cghn_ingress_chk
     input cl_vec_t                  dbuf_ing_wr_ready,
     input cl_vec_t                  id_set_valid_s1,
     input txid_t                    id_set_txn_s1     [N_CLUSTERS],
-    input logic     [2**TXID_W-1:0] id_in_use_q       [N_CLUSTERS]
+    input logic     [2**TXID_W-1:0] id_in_use_q       [N_CLUSTERS],
+    input cl_vec_t                  err_valid_s1,
+    input ing_err_t                 err_s1            [N_CLUSTERS],
+    input cl_vec_t                  err_lost_s1
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -104,6 +107,11 @@ module cghn_ingress_chk
 
     assert property (@(posedge clk) disable iff (!rst_n) ing_trk_req_valid[c] |-> fen_all_active[c])
     else $error("cghn_ingress: request from inactive cluster %0d", c);
+
+    // Error queue hold
+    assert property (@(posedge clk) disable iff (!rst_n)
+      err_lost_s1[c] |-> err_valid_s1[c] && (err_s1[c].err == ERR_NO_CREDIT))
+    else $error("cghn_ingress: cluster %0d error response of a credited request dropped", c);
   end
 
   // ==========================================================================

@@ -13,6 +13,8 @@ module tb_cghn_ingress;
   localparam int unsigned CH_WDAT = 2;
   localparam int unsigned SETTLE = 8;
   localparam int unsigned RANDOM_REQUESTS = 400;
+  localparam int unsigned ERR_QUEUE_DEPTH = 2;
+  localparam int unsigned RESP_LOST_BIT = 10;
 
   typedef struct {
     int       cluster;
@@ -500,6 +502,122 @@ module tb_cghn_ingress;
     expect_credits_back(1, "no credit");
   endtask
 
+  // Refusals of a cluster whose error responses cannot leave. The ingress
+  // error queue holds two, and the input buffer keeps the later requests
+  // sent with a credit, with their credits, until the queue drains.
+  task automatic fill_error_queue(input int c, input int base);
+    for (int i = 0; i < ERR_QUEUE_DEPTH; i++) begin
+      send_req(c, REQ_READ_SHARED, txid_t'(base + i), good_addr(32'h600 + i), 1'b1);
+    end
+    settle();
+    for (int i = 0; i < ERR_QUEUE_DEPTH; i++) begin
+      synd_t synd;
+      if (synd_log.size() == 0) begin
+        fail("error queue hold: no syndrome for a queued refusal");
+      end else begin
+        synd = synd_log.pop_front();
+        if (synd.err != ERR_PARITY || synd.ident[TXID_W-1:0] != txid_t'(base + i)
+            || synd.ident[RESP_LOST_BIT]) begin
+          fail("error queue hold: wrong syndrome for a queued refusal");
+        end
+      end
+    end
+    if (err_log.size() != 0) begin
+      fail("error queue hold: error response without room");
+    end
+  endtask
+
+  task automatic test_error_queue_hold();
+    int c;
+    c = 2;
+    join_cluster(c);
+    settle();
+    rsp_ing_err_ready[c] = 1'b0;
+    fill_error_queue(c, 0);
+    expect_credits_back(c, "error queue hold: queued refusals");
+
+    // Three refusals and a good request wait with their credits
+    for (int i = 0; i < REQ_CREDITS - 1; i++) begin
+      send_req(c, REQ_READ_SHARED, txid_t'(10 + i), good_addr(32'h610 + i), 1'b1);
+    end
+    send_req(c, REQ_READ_SHARED, 6'd20, good_addr(32'h620));
+    settle();
+    if (held[c][CH_REQ] != 0) begin
+      fail($sformatf("error queue hold: %0d credits back while held", held[c][CH_REQ]));
+    end
+    if (req_log.size() + err_log.size() + synd_log.size() != 0) begin
+      fail("error queue hold: held request checked");
+    end
+
+    // Another cluster goes on meanwhile
+    send_req(0, REQ_READ_SHARED, 6'd50, good_addr(32'h630));
+    send_req(0, REQ_READ_SHARED, 6'd51, good_addr(32'h631), 1'b1);
+    settle();
+    if (req_log.size() != 1 || req_log[0].cluster != 0 || req_log[0].req.txn_id != 6'd50) begin
+      fail("error queue hold: other cluster stalled");
+    end
+    req_log.delete();
+    expect_error(0, 6'd51, ERR_PARITY, "error queue hold: other cluster refusal");
+    rsp_ing_dat_free_valid[0] = 1'b1;
+    rsp_ing_dat_free_txn[0]   = 6'd50;
+    @(negedge clk);
+    rsp_ing_dat_free_valid[0] = 1'b0;
+
+    // Only a request sent without a credit loses its response
+    send_req(c, REQ_READ_SHARED, 6'd30, good_addr(32'h640));
+    settle();
+    if (synd_log.size() != 1 || synd_log[0].err != ERR_NO_CREDIT
+        || synd_log[0].ident[TXID_W-1:0] != 6'd30 || !synd_log[0].ident[RESP_LOST_BIT]) begin
+      fail("error queue hold: no-credit request not logged as dropped");
+    end
+    synd_log.delete();
+
+    // The queue drains and the held requests follow in order
+    rsp_ing_err_ready[c] = 1'b1;
+    settle();
+    for (int i = 0; i < ERR_QUEUE_DEPTH; i++) begin
+      if (err_log.size() == 0 || err_log[0].txn_id != txid_t'(i) || err_log[0].err != ERR_PARITY)
+      begin
+        fail("error queue hold: queued response lost");
+      end
+      if (err_log.size() != 0) void'(err_log.pop_front());
+    end
+    if (req_log.size() != 1 || req_log[0].req.txn_id != 6'd20 || req_log[0].req.line != 32'h620)
+    begin
+      fail("error queue hold: held request not admitted");
+    end
+    req_log.delete();
+    for (int i = 0; i < REQ_CREDITS - 1; i++) begin
+      expect_error(c, txid_t'(10 + i), ERR_PARITY, "error queue hold: held refusal");
+    end
+    expect_quiet("error queue hold");
+    expect_credits_back(c, "error queue hold");
+    rsp_ing_dat_free_valid[c] = 1'b1;
+    rsp_ing_dat_free_txn[c]   = 6'd20;
+    @(negedge clk);
+    rsp_ing_dat_free_valid[c] = 1'b0;
+
+    // A leave clears the hold, the queue and the held requests
+    rsp_ing_err_ready[c] = 1'b0;
+    fill_error_queue(c, 0);
+    for (int i = 0; i < REQ_CREDITS; i++) begin
+      send_req(c, REQ_READ_SHARED, txid_t'(10 + i), good_addr(32'h650 + i), 1'b1);
+    end
+    settle();
+    leave_cluster(c);
+    rsp_ing_err_ready[c] = 1'b1;
+    settle();
+    expect_quiet("error queue hold: leave");
+    join_cluster(c);
+    settle();
+    expect_credits_back(c, "error queue hold: rejoin");
+    send_req(c, REQ_READ_SHARED, 6'd40, good_addr(32'h660), 1'b1);
+    settle();
+    expect_error(c, 6'd40, ERR_PARITY, "error queue hold: refusal after rejoin");
+    expect_quiet("error queue hold: rejoin");
+    leave_cluster(c);
+  endtask
+
   task automatic test_inactive();
     send_req(3, REQ_READ_SHARED, 6'd1, good_addr(32'h400));
     send_srsp(3, SRSP_SNP_RESP, trk_t'(3), '0, CL_I);
@@ -740,6 +858,7 @@ module tb_cghn_ingress;
     test_credits();
     test_good_request();
     test_errors();
+    test_error_queue_hold();
     test_inactive();
     test_srsp();
     test_wdat();
