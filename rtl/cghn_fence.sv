@@ -47,7 +47,6 @@ module cghn_fence
     output logic                        fen_reg_synd_event,
     output synd_src_e                   fen_reg_synd_src,
     output logic                        fen_reg_fence_event,
-    output cl_vec_t                     fen_reg_fence_start,
     output coh_state_e                  fen_reg_coh_state      [N_CLUSTERS],
     output logic                        fen_reg_walk_busy
 );
@@ -88,7 +87,6 @@ module cghn_fence
 
   assign fen_all_active      = hn_cl_coh_ack;
   assign fen_reg_fence_event = fence_start != '0;
-  assign fen_reg_fence_start = fence_start;
 
   // ==========================================================================
   // Walks

@@ -32,7 +32,6 @@ module cghn_regs
     input  logic                          fen_reg_synd_event,
     input  synd_src_e                     fen_reg_synd_src,
     input  logic                          fen_reg_fence_event,
-    input  cl_vec_t                       fen_reg_fence_start,
     input  logic                          sf_reg_backinv_event,
     input  logic                          scr_reg_probe_event,
     input  logic                          scr_reg_deferred_event,
@@ -97,16 +96,13 @@ module cghn_regs
   localparam int unsigned CNT_CLEARS = 4;
   localparam int unsigned CNT_DEFERRED = 5;
 
-  // Clusters fenced in one cycle
-  localparam int unsigned FENCE_COUNT_W = $clog2(N_CLUSTERS + 1);
-
   typedef struct packed {
-    logic                     errors;
-    logic [FENCE_COUNT_W-1:0] fences;
-    logic                     backinv;
-    logic                     probes;
-    logic                     deferred;
-    logic [7:0]               clears;
+    logic       errors;
+    logic       fences;
+    logic       backinv;
+    logic       probes;
+    logic       deferred;
+    logic [7:0] clears;
   } counter_event_t;
 
   logic                              access;
@@ -210,7 +206,7 @@ module cghn_regs
   // Fence entries of the log have a counter of their own.
   assign counter_event = '{
           errors: fen_reg_synd_event && (fen_reg_synd_src != SYN_FENCE),
-          fences: FENCE_COUNT_W'($countones(fen_reg_fence_start)),
+          fences: fen_reg_fence_event,
           backinv: sf_reg_backinv_event,
           probes: scr_reg_probe_event,
           deferred: scr_reg_deferred_event,
@@ -233,9 +229,7 @@ module cghn_regs
       .reg_count_q(counter_q[CNT_ERRORS])
   );
 
-  cghn_reg_counter #(
-      .INCREMENT(FENCE_COUNT_W)
-  ) u_cnt_fences (
+  cghn_reg_counter u_cnt_fences (
       .clk        (clk),
       .rst_n      (rst_n),
       .reg_clear  (counter_clear[CNT_FENCES]),

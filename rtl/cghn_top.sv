@@ -220,7 +220,6 @@ module cghn_top
   logic                            fen_reg_synd_event;
   synd_src_e                       fen_reg_synd_src;
   logic                            fen_reg_fence_event;
-  cl_vec_t                         fen_reg_fence_start;
   coh_state_e                      fen_reg_coh_state          [N_CLUSTERS];
   logic                            fen_reg_walk_busy;
 
@@ -612,7 +611,6 @@ module cghn_top
       .fen_reg_synd_event (fen_reg_synd_event),
       .fen_reg_synd_src (fen_reg_synd_src),
       .fen_reg_fence_event (fen_reg_fence_event),
-      .fen_reg_fence_start (fen_reg_fence_start),
       .fen_reg_coh_state (fen_reg_coh_state),
       .fen_reg_walk_busy (fen_reg_walk_busy)
   );
@@ -645,7 +643,6 @@ module cghn_top
       .fen_reg_synd_event (fen_reg_synd_event),
       .fen_reg_synd_src (fen_reg_synd_src),
       .fen_reg_fence_event (fen_reg_fence_event),
-      .fen_reg_fence_start (fen_reg_fence_start),
       .sf_reg_backinv_event (sf_reg_backinv_event),
       .scr_reg_probe_event (scr_reg_probe_event),
       .scr_reg_deferred_event (scr_reg_deferred_event),

@@ -53,7 +53,6 @@ module tb_cghn_fence;
   logic                        fen_reg_synd_event;
   synd_src_e                   fen_reg_synd_src;
   logic                        fen_reg_fence_event;
-  cl_vec_t                     fen_reg_fence_start;
   coh_state_e                  fen_reg_coh_state       [N_CLUSTERS];
   logic                        fen_reg_walk_busy;
 
@@ -99,7 +98,6 @@ module tb_cghn_fence;
       .fen_reg_synd_event     (fen_reg_synd_event),
       .fen_reg_synd_src       (fen_reg_synd_src),
       .fen_reg_fence_event    (fen_reg_fence_event),
-      .fen_reg_fence_start    (fen_reg_fence_start),
       .fen_reg_coh_state      (fen_reg_coh_state),
       .fen_reg_walk_busy      (fen_reg_walk_busy)
   );
@@ -150,10 +148,6 @@ module tb_cghn_fence;
       end
       if (fen_reg_fence_event) begin
         fence_events++;
-      end
-      if (fen_reg_fence_event != (fen_reg_fence_start != '0)) begin
-        fail($sformatf("fence event %0b with fenced clusters %b", fen_reg_fence_event,
-                       fen_reg_fence_start));
       end
       if (fen_all_tick) begin
         ticks++;

@@ -43,7 +43,6 @@ module tb_cghn_regs;
   logic                          reg_fen_synd_pop;
   coh_state_e                    fen_reg_coh_state       [N_CLUSTERS];
   logic                          fen_reg_fence_event;
-  cl_vec_t                       fen_reg_fence_start;
   logic                          fen_reg_synd_event;
   synd_src_e                     fen_reg_synd_src;
   logic                          sf_reg_backinv_event;
@@ -97,7 +96,6 @@ module tb_cghn_regs;
       .fen_reg_synd_event       (fen_reg_synd_event),
       .fen_reg_synd_src         (fen_reg_synd_src),
       .fen_reg_fence_event      (fen_reg_fence_event),
-      .fen_reg_fence_start      (fen_reg_fence_start),
       .sf_reg_backinv_event     (sf_reg_backinv_event),
       .scr_reg_probe_event      (scr_reg_probe_event),
       .scr_reg_deferred_event   (scr_reg_deferred_event),
@@ -194,18 +192,12 @@ module tb_cghn_regs;
     endcase
   endfunction
 
-  // Clusters fenced together for an amount
-  function automatic int fence_clusters(int amount);
-    return (amount % N_CLUSTERS) + 1;
-  endfunction
-
   // One event of a counter in the current cycle, with an amount for the
-  // clear count and the clusters fenced
+  // clear count
   task automatic drive_event(int counter, int amount);
     fen_reg_synd_event     = counter == 0;
     fen_reg_synd_src       = SYN_TIMEOUT;
     fen_reg_fence_event    = counter == 1;
-    fen_reg_fence_start    = (counter == 1) ? cl_vec_t'((1 << fence_clusters(amount)) - 1) : '0;
     sf_reg_backinv_event   = counter == 2;
     scr_reg_probe_event    = counter == 3;
     scr_reg_clear_count    = (counter == 4) ? 8'(amount) : 8'd0;
@@ -216,7 +208,6 @@ module tb_cghn_regs;
     fen_reg_synd_event     = 1'b0;
     fen_reg_synd_src       = SYN_INGRESS;
     fen_reg_fence_event    = 1'b0;
-    fen_reg_fence_start    = '0;
     sf_reg_backinv_event   = 1'b0;
     scr_reg_probe_event    = 1'b0;
     scr_reg_clear_count    = 8'd0;
@@ -237,11 +228,7 @@ module tb_cghn_regs;
       for (int n = 0; n < 5; n++) begin
         @(negedge clk);
         drive_event(counter, 3 + n);
-        case (counter)
-          1:       expected += fence_clusters(3 + n);
-          4:       expected += 3 + n;
-          default: expected += 1;
-        endcase
+        expected += (counter == 4) ? 3 + n : 1;
         @(negedge clk);
         drive_idle();
       end
@@ -344,17 +331,15 @@ module tb_cghn_regs;
       if (unfences != 0) fail($sformatf("unfence of %0d, not a cluster, gave a pulse", value));
     end
 
-    // Fence counter, with two clusters fenced in one cycle
-    for (int round = 0; round < 3; round++) begin
+    // Fence counter
+    repeat (3) begin
       @(negedge clk);
       fen_reg_fence_event = 1'b1;
-      fen_reg_fence_start = (round == 1) ? cl_vec_t'(3) : cl_vec_t'(1);
       @(negedge clk);
       fen_reg_fence_event = 1'b0;
-      fen_reg_fence_start = '0;
     end
     apb_read(ADDR_CNT_FENCES, data, slverr);
-    if (data != 32'd4) fail($sformatf("fence counter %0d", data));
+    if (data != 32'd3) fail($sformatf("fence counter %0d", data));
 
     test_counters();
 
