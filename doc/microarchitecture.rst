@@ -419,6 +419,11 @@ timeout, which fences it. An entry whose pending bits are all clear reports
 its merged result. Tracker and scrub results leave on their own outputs,
 one entry a cycle each.
 
+The engine reports every cluster that is still pending in some entry, scrub
+queries included, to the fence unit. A leave ends only once none of its
+snoops is pending, so no answer of the old session is owed when ``coh_ack``
+falls.
+
 The storage and selection of the send ports at the default build are given
 below.
 

@@ -29,6 +29,7 @@ module cghn_snoop
     input  cl_vec_t     fen_all_fenced,
     input  logic        fen_all_tick,
     output cl_vec_t     snp_fen_timeout,
+    output cl_vec_t     snp_fen_busy,
     output logic        snp_fen_synd_valid,
     output synd_t       snp_fen_synd,
     input  logic        fen_snp_synd_ready
@@ -100,6 +101,7 @@ module cghn_snoop
   snp_op_e                         trk_op_q               [  TRK_DEPTH];
   line_t                           trk_line_q             [  TRK_DEPTH];
   cl_vec_t                         trk_unsent             [  TRK_DEPTH];
+  cl_vec_t                         trk_pending            [  TRK_DEPTH];
   cl_vec_t                         trk_sent               [  TRK_DEPTH];
   logic        [    TRK_DEPTH-1:0] trk_alloc;
   logic        [    TRK_DEPTH-1:0] trk_report;
@@ -118,6 +120,7 @@ module cghn_snoop
   trk_t                            row_trk_q              [   SCR_ROWS];
   line_t                           scr_line_q             [SCR_ENTRIES];
   cl_vec_t                         scr_unsent             [SCR_ENTRIES];
+  cl_vec_t                         scr_pending            [SCR_ENTRIES];
   cl_vec_t                         scr_sent               [SCR_ENTRIES];
   logic        [  SCR_ENTRIES-1:0] scr_alloc;
   logic        [  SCR_ENTRIES-1:0] scr_report;
@@ -404,6 +407,7 @@ module cghn_snoop
         .entry_live     (trk_live[r]),
         .entry_complete (trk_complete[r]),
         .entry_unsent   (trk_unsent[r]),
+        .entry_pending  (trk_pending[r]),
         .entry_accept   (trk_accept[r]),
         .entry_expire   (trk_expire[r]),
         .entry_invalid  (trk_invalid[r]),
@@ -464,6 +468,7 @@ module cghn_snoop
           .entry_live     (scr_live[E]),
           .entry_complete (scr_complete[E]),
           .entry_unsent   (scr_unsent[E]),
+          .entry_pending  (scr_pending[E]),
           .entry_accept   (scr_accept[E]),
           .entry_expire   (scr_expire[E]),
           .entry_invalid  (scr_invalid[E]),
@@ -664,6 +669,23 @@ module cghn_snoop
       snp_fen_timeout <= '0;
     end else begin
       snp_fen_timeout <= timeout_event;
+    end
+  end
+
+  // ==========================================================================
+  // Outstanding snoops
+  // ==========================================================================
+
+  // A cluster is busy while any entry, a scrub query included, waits for its
+  // answer. A leave does not end before then, so that no answer of the old
+  // session is left owed to a cluster that has lowered coh_ack.
+  always_comb begin
+    snp_fen_busy = '0;
+    for (int r = 0; r < TRK_DEPTH; r++) begin
+      snp_fen_busy = snp_fen_busy | trk_pending[r];
+    end
+    for (int e = 0; e < SCR_ENTRIES; e++) begin
+      snp_fen_busy = snp_fen_busy | scr_pending[e];
     end
   end
 

@@ -26,6 +26,7 @@ module cghn_snp_entry
     output logic      entry_live,
     output logic      entry_complete,
     output cl_vec_t   entry_unsent,
+    output cl_vec_t   entry_pending,
     output cl_vec_t   entry_accept,
     output cl_vec_t   entry_expire,
     output cl_vec_t   entry_invalid,
@@ -109,6 +110,7 @@ module cghn_snp_entry
   assign refused          = (resp_hit & ~entry_accept) != '0;
   assign update_en        = entry_live && (resp_hit != '0 || pending_q != '0 || timeout_tick);
   assign entry_unsent     = unsent_q;
+  assign entry_pending    = pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

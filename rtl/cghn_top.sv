@@ -184,6 +184,8 @@ module cghn_top
   logic                            snp_scr_result_valid;
   snp_result_t                     snp_scr_result;
   cl_vec_t                         snp_fen_timeout;
+  cl_vec_t                         snp_fen_busy;
+  cl_vec_t                         top_fen_busy;
   logic                            snp_fen_synd_valid;
   synd_t                           snp_fen_synd;
   logic                            fen_snp_synd_ready;
@@ -226,6 +228,9 @@ module cghn_top
   // The scrub spawn goes to the scrubber and locks the set in the tracker
   assign sf_trk_scrub_valid = sf_scr_scrub_valid;
   assign sf_trk_scrub       = sf_scr_scrub;
+
+  // A leave ends once no transaction of the cluster and no snoop to it is left
+  assign top_fen_busy       = trk_fen_busy | snp_fen_busy;
 
   // ==========================================================================
   // Reset
@@ -417,6 +422,7 @@ module cghn_top
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
       .snp_fen_timeout (snp_fen_timeout),
+      .snp_fen_busy (snp_fen_busy),
       .snp_fen_synd_valid (snp_fen_synd_valid),
       .snp_fen_synd (snp_fen_synd),
       .fen_snp_synd_ready (fen_snp_synd_ready)
@@ -583,7 +589,7 @@ module cghn_top
       .snp_fen_timeout (snp_fen_timeout),
       .trk_fen_timeout (trk_fen_timeout),
       .rsp_fen_timeout (rsp_fen_timeout),
-      .trk_fen_busy (trk_fen_busy),
+      .trk_fen_busy (top_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),
       .ing_fen_req_pending (ing_fen_req_pending),
       .fen_trk_walk_valid (fen_trk_walk_valid),

@@ -1580,6 +1580,7 @@
   `include "cghn_tests_known.svh"
   `include "cghn_tests_pres.svh"
   `include "cghn_tests_rev.svh"
+  `include "cghn_tests_leave.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1647,6 +1648,7 @@
       "fence_flits_rejoin":            test_fence_flits_rejoin();
       "snoop_wait_ports":              test_snoop_wait_ports();
       "leave_snoop_pending":           test_leave_snoop_pending();
+      "leave_query_pending":           test_leave_query_pending();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
       default: begin

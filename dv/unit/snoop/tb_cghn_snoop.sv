@@ -48,6 +48,7 @@ module tb_cghn_snoop;
   cl_vec_t              fen_all_fenced;
   logic                 fen_all_tick;
   cl_vec_t              snp_fen_timeout;
+  cl_vec_t              snp_fen_busy;
   logic                 snp_fen_synd_valid;
   synd_t                snp_fen_synd;
   logic                 fen_snp_synd_ready;
@@ -97,6 +98,7 @@ module tb_cghn_snoop;
       .fen_all_fenced      (fen_all_fenced),
       .fen_all_tick        (fen_all_tick),
       .snp_fen_timeout     (snp_fen_timeout),
+      .snp_fen_busy        (snp_fen_busy),
       .snp_fen_synd_valid  (snp_fen_synd_valid),
       .snp_fen_synd        (snp_fen_synd),
       .fen_snp_synd_ready  (fen_snp_synd_ready)

@@ -1,0 +1,79 @@
+// ============================================================================
+// cghn_tests_leave.svh : leave against snoops of other transactions
+// ============================================================================
+
+  // ==========================================================================
+  // Scrub query outstanding at a leave
+  // ==========================================================================
+
+  // The leaving cluster holds a stale unique bit of one line and writes
+  // back a dirty line as it leaves. The memory's outstanding-write table is
+  // full of writes whose BRESP is held back, so that write-back stays live
+  // and the leave walk cannot start, and a scrub query of the stale line
+  // reaches the cluster after coh_req has fallen. The query is answered long
+  // after the walk has ended, and the home must keep coh_ack high until then,
+  // as it does for the snoops of transactions.
+  task automatic test_leave_query_pending();
+    line_key_t line;
+    line_key_t dirty_line;
+    line_key_t filler[$];
+    int        leaver;
+    int        other;
+    int        seen;
+    int        state;
+    longint    start;
+    need_clusters(2);
+    leaver     = last_cluster();
+    other      = 0;
+    line       = line_at(1, 0);
+    dirty_line = line_at(2, 0);
+    for (int i = 0; i < WR_TABLE_DEPTH; i++) filler.push_back(line_at(4 + i, 1));
+    reg_write(REG_TIMEOUT, 32'd16384);
+    join_clusters(CL_ALL);
+    do_request(leaver, REQ_READ_UNIQUE, dirty_line, END_DATA, GRANT_UC, 1'b1);
+    do_request(leaver, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+    foreach (filler[i]) do_request(other, REQ_READ_UNIQUE, filler[i], END_DATA, GRANT_UC, 1'b1);
+    wait_quiet();
+
+    // Writes that hold every entry of the table
+    u_mem.b_valid_pct = 0;
+    foreach (filler[i]) do_request(other, REQ_WRITE_BACK, filler[i], END_GRANT);
+    cycles(100);
+
+    cl[leaver].silent_drop_pct = 100;
+    cl[leaver].snoop_delay_min = 6 * SF_SETS;
+    cl[leaver].snoop_delay_max = 6 * SF_SETS;
+    cl[leaver].coh_leave();
+    start = cycle;
+    while (cl[leaver].link != LINK_LEAVING) begin
+      cycles(1);
+      if (cycle - start > 2000) fail("leaving cluster did not lower coh_req");
+    end
+
+    // One scrub query to the leaving cluster, answered late
+    seen = cl[leaver].snoops_seen;
+    reg_write(REG_SCRUB_INTERVAL, 32'd1);
+    reg_write(REG_CTRL, 32'h1);
+    start = cycle;
+    while (cl[leaver].snoops_seen == seen) begin
+      cycles(1);
+      if (cycle - start > 200) fail("no scrub query reached the leaving cluster");
+    end
+    reg_write(REG_CTRL, 32'h0);
+    u_mem.b_valid_pct = 100;
+
+    wait_walk_done();
+    read_coh_state(leaver, state);
+    if (state != COH_FIELD_LEAVING) begin
+      fail($sformatf("leaver in state %0d after its walk with a scrub query unanswered", state));
+    end
+    wait_link_off(leaver);
+
+    cl[leaver].snoop_delay_min = 0;
+    cl[leaver].snoop_delay_max = 2;
+    reg_write(REG_TIMEOUT, 32'd1024);
+    do_request(other, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+    do_request(other, REQ_READ_SHARED, dirty_line, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
