@@ -695,11 +695,12 @@ lowers ``coh_req``. The home waits until every request that the cluster
 sent has ended, including those still queued in the ingress, so that a
 write-back sent before ``coh_req`` fell is decided while the cluster still
 owns its line. It then clears the cluster's presence bits with a walk of
-every set, waits for every snoop sent to it to be answered, and lowers
-``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
-so that requests of the old session have left the home's buffers. The cluster may send nothing after ``coh_req`` falls except
-responses to snoops, CompAck and write data of transactions it started
-before.
+every set, waits for every snoop sent to it to be answered, scrub queries
+included, and for both data beats of every answer that carries data, and
+lowers ``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
+so that requests of the old session have left the home's buffers. The
+cluster may send nothing after ``coh_req`` falls except responses to snoops
+with their data, CompAck and write data of transactions it started before.
 
 A block reset clears every state of the block. ``rst_n`` is asserted
 asynchronously, and its release is synchronized to ``clk`` by two register

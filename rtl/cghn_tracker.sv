@@ -720,12 +720,13 @@ module cghn_tracker
   cl_vec_t timeout_d;
 
   // A cluster is busy while it has a live transaction, a request in the
-  // admission register or a snoop to it still unanswered. A leave waits for
-  // all three, so that a snoop decided before the leave walk passed its set
-  // is answered rather than counted as timed out, which would poison a line
-  // that the cluster gave up cleanly. The leave walk itself waits only for
-  // the cluster's own requests, so that a write-back still queued keeps its
-  // ownership until it is decided.
+  // admission register, or a snoop to it whose answer or data has not yet
+  // arrived. A leave waits for all three, so that a snoop decided before the
+  // leave walk passed its set is answered rather than counted as timed out,
+  // which would poison a line that the cluster gave up cleanly, and so that
+  // its data is not discarded when coh_ack falls. The leave walk itself
+  // waits only for the cluster's own requests, so that a write-back still
+  // queued keeps its ownership until it is decided.
   always_comb begin
     trk_fen_own_busy = stage_busy;
     timeout_d        = '0;

@@ -297,9 +297,10 @@ module cghn_trk_entry
   assign owned_old = entry_q.old_state inside {SF_UQ, SF_OW};
   assign owner_gone = cl_bit(entry_q.snp_invalid | entry_q.snp_timed_out, entry_q.owner);
   assign owner_timed = cl_bit(entry_q.snp_timed_out, entry_q.owner);
-  assign owner_fenced_miss = owned_old && entry_q.owner_present && cl_bit(entry_q.targets, entry_q.owner)
-      && entry_q.snp_done && !entry_q.snp_data && owner_timed
-      && !(is_req && (entry_q.op == REQ_MAKE_INVALID));
+  assign owner_fenced_miss = owned_old && entry_q.owner_present && cl_bit(
+      entry_q.targets, entry_q.owner
+  ) && entry_q.snp_done && !entry_q.snp_data && owner_timed &&
+      !(is_req && (entry_q.op == REQ_MAKE_INVALID));
   // The owner of an OW line that upgrades holds the only dirty copy, so
   // losing it to a fence poisons the line instead of leaving it INV.
   assign owner_upgrade_fenced = req_fenced && is_read && (entry_q.old_state == SF_OW)
@@ -700,12 +701,20 @@ module cghn_trk_entry
     end
   end
 
-  assign timeout_valid        = wait_active && fen_all_tick && (entry_q.age == '1);
-  assign timeout_cluster      = wait_cluster;
+  assign timeout_valid   = wait_active && fen_all_tick && (entry_q.age == '1);
+  assign timeout_cluster = wait_cluster;
 
   // ==========================================================================
   // Status
   // ==========================================================================
+
+  // The data of a snoop answer may follow the answer on its own channel, so
+  // its source stays busy until the data has arrived.
+  cl_vec_t answer_wait;
+  cl_vec_t data_wait;
+
+  assign answer_wait          = (run && snp_need && !entry_q.snp_done) ? entry_q.targets : '0;
+  assign data_wait            = (run && entry_q.wdat_wait) ? cl_onehot(entry_q.data_source) : '0;
 
   assign entry_phase          = entry_q.phase;
   assign entry_kind           = entry_q.kind;
@@ -721,7 +730,7 @@ module cghn_trk_entry
   assign entry_wdat_expect    = run && entry_q.wdat_wait;
   assign entry_wdat_cluster   = entry_q.data_source;
   assign entry_requester_live = is_req && (entry_q.phase != PH_FREE);
-  assign entry_snoop_wait     = (run && snp_need && !entry_q.snp_done) ? entry_q.targets : '0;
+  assign entry_snoop_wait     = answer_wait | data_wait;
 
   always_comb begin
     entry_quota_wait = '0;

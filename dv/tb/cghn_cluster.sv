@@ -80,6 +80,14 @@ package cghn_cluster_pkg;
     longint     due;
   } late_item_t;
 
+  // Flit of a snoop answer decided at once and sent after a lag
+  typedef struct {
+    bit         is_srsp;
+    srsp_item_t srsp;
+    wdat_item_t wdat;
+    longint     due;
+  } lag_item_t;
+
   // Cycles before a fence in which a sent flit may still be discarded
   localparam int FENCE_DISCARD = 32;
 
@@ -102,6 +110,11 @@ package cghn_cluster_pkg;
     // Cycles before a snoop is answered
     int unsigned snoop_delay_min  = 0;
     int unsigned snoop_delay_max  = 2;
+    // Cycles from a snoop's answer to its SRSP flit and to its WDAT beats.
+    // The answer is decided when the snoop is due, and its flits may go
+    // out after coh_req has fallen.
+    int unsigned answer_lag       = 0;
+    int unsigned data_lag         = 0;
 
     // Random traffic
     bit          random_on;
@@ -209,6 +222,7 @@ package cghn_cluster_pkg;
     wdat_item_t  wdat_q[$];
     snoop_item_t snoops[$];
     late_item_t  late_q[$];
+    lag_item_t   lag_q[$];
 
     // Lines whose snoop data was held back, dirty or clean
     bit          withheld[line_key_t];
@@ -1122,7 +1136,10 @@ package cghn_cluster_pkg;
       response.bad_sources  = 0;
       if (late) late_q.push_back('{is_srsp: 1'b1, srsp: response.flit, wdat: '0, line: line,
                                    due: cycle + late_delay});
-      else push_srsp(response);
+      else if (answer_lag != 0 || data_lag != 0) begin
+        lag_q.push_back('{is_srsp: 1'b1, srsp: response, wdat: '{default: '0},
+                          due: cycle + answer_lag});
+      end else push_srsp(response);
 
       if (data_state != WDAT_INVALID && !no_data) begin
         for (int beat = 0; beat < BEATS; beat++) begin
@@ -1137,7 +1154,10 @@ package cghn_cluster_pkg;
           beat_item.bad_optional = 1'b0;
           if (late) late_q.push_back('{is_srsp: 1'b0, srsp: '0, wdat: beat_item.flit, line: line,
                                        due: cycle + late_delay});
-          else push_wdat(beat_item);
+          else if (answer_lag != 0 || data_lag != 0) begin
+            lag_q.push_back('{is_srsp: 1'b0, srsp: '{default: '0}, wdat: beat_item,
+                              due: cycle + data_lag});
+          end else push_wdat(beat_item);
         end
       end
     endfunction
@@ -1357,6 +1377,17 @@ package cghn_cluster_pkg;
       end
     endfunction
 
+    // Lagged answer flits join their queues when due
+    function void release_lagged();
+      lag_item_t keep[$];
+      foreach (lag_q[i]) begin
+        if (lag_q[i].due > cycle) keep.push_back(lag_q[i]);
+        else if (lag_q[i].is_srsp) push_srsp(lag_q[i].srsp);
+        else push_wdat(lag_q[i].wdat);
+      end
+      lag_q = keep;
+    endfunction
+
     // Late answers go out when due, after the fence, with or without credit
     function void send_late();
       bit srsp_sent;
@@ -1421,6 +1452,12 @@ package cghn_cluster_pkg;
         if (wdat_q[i].flit.state == WDAT_DIRTY) rm.mark_lost(wdat_q[i].line);
       end
       wdat_q.delete();
+      foreach (lag_q[i]) begin
+        if (!lag_q[i].is_srsp && lag_q[i].wdat.flit.state == WDAT_DIRTY) begin
+          rm.mark_lost(lag_q[i].wdat.line);
+        end
+      end
+      lag_q.delete();
       snoops.delete();
       random_on = 1'b0;
       clear_link();
@@ -1741,6 +1778,7 @@ package cghn_cluster_pkg;
         void'(snoops.pop_front());
       end
 
+      release_lagged();
       if (link == LINK_ON) random_op();
       if (link == LINK_DRAIN) drain();
       if (link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) begin

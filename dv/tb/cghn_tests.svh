@@ -1649,6 +1649,7 @@
       "snoop_wait_ports":              test_snoop_wait_ports();
       "leave_snoop_pending":           test_leave_snoop_pending();
       "leave_query_pending":           test_leave_query_pending();
+      "leave_snoop_data":              test_leave_snoop_data();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
       default: begin

@@ -77,3 +77,57 @@
     wait_quiet();
     pass();
   endtask
+
+  // ==========================================================================
+  // Snoop data outstanding at a leave
+  // ==========================================================================
+
+  // The leaving cluster holds a line dirty and answers a ReadUnique's snoop
+  // with its data before it lowers coh_req, but sends the answer after the
+  // leave walk has ended and the data some cycles after the answer. The
+  // home must keep coh_ack high until the data has arrived, so the reader
+  // gets the dirty data unique and the line is not left waiting.
+  task automatic test_leave_snoop_data();
+    line_key_t line;
+    int        leaver;
+    int        reader;
+    int        ticket;
+    int        seen;
+    longint    start;
+    need_clusters(2);
+    leaver = last_cluster();
+    reader = 0;
+    line   = line_at(SF_SETS / 2, 0);
+    reg_write(REG_TIMEOUT, 32'd16384);
+    join_clusters(CL_ALL);
+    do_request(leaver, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    wait_quiet();
+
+    cl[leaver].answer_lag = 3 * SF_SETS;
+    cl[leaver].data_lag   = 3 * SF_SETS + 40;
+    seen = cl[leaver].snoops_seen;
+    ticket = cl[reader].read_unique(line);
+    start = cycle;
+    while (cl[leaver].snoops_seen == seen || cl[leaver].snoops.size() != 0) begin
+      cycles(1);
+      if (cycle - start > 200) fail("the snoop did not reach the leaving cluster");
+    end
+
+    cl[leaver].coh_leave();
+    start = cycle;
+    while (cl[leaver].link != LINK_LEAVING) begin
+      cycles(1);
+      if (cycle - start > 2000) fail("leaving cluster did not lower coh_req");
+    end
+    wait_done(reader, ticket, 20 * SF_SETS);
+    expect_result(reader, ticket, END_DATA, GRANT_UD);
+    wait_link_off(leaver);
+
+    cl[leaver].answer_lag = 0;
+    cl[leaver].data_lag   = 0;
+    reg_write(REG_TIMEOUT, 32'd1024);
+    do_request(reader, REQ_WRITE_BACK, line, END_GRANT);
+    do_request(leaver == 1 ? 0 : 1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
