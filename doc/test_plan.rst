@@ -448,7 +448,7 @@ Plusarg                  Effect
 ``+mem_latency=N``       fixes the memory latency at N cycles
 =======================  =====================================================================
 
-3.4 Containment, interrupts and parallel data
+3.5 Containment, interrupts and parallel data
 ---------------------------------------------
 
 The tests below check that a faulty cluster or memory stays contained, that
@@ -533,6 +533,13 @@ Test                             Stimulus and check                             
                                  random traffic with no second fence
 ``snoop_wait_ports``             the bound of 7.4 checked from the REQ flit to the SNP flit   7.4
                                  at the ports
+``snoop_withhold_traffic``       one cluster keeps its SNP credits back in stretches of 256   7.4, 9.3
+                                 to 640 cycles while the others run the random mix on lines
+                                 of sets that it never uses. Phases with and without the
+                                 stretches alternate on the same pools and operation counts,
+                                 and the snoop waits of the other clusters must meet the
+                                 limits of 7.4. No cluster is fenced. Default and mid
+                                 builds, since the min build has two clusters.
 ``leave_snoop_pending``          a cluster leaves while a snoop to it is unanswered: coh_ack  10
                                  stays high until the answer, and no healthy read gets error
                                  8
@@ -547,6 +554,34 @@ The cluster model has three knobs for these tests: ``wb_data_invalid`` and
 ``wb_data_clean`` mark write-back data invalid or clean while the line is
 still held dirty, and ``snp_credits_held`` keeps SNP credits back without
 touching RSP and DAT.
+
+3.6 Tracker retry cases
+-----------------------
+
+The tracker's own testbench, ``tb_cghn_tracker``, stands in for the snoop
+filter, the snoop engine, the memory port, the fence unit and the scrubber,
+and forces snoop filter decisions where a case needs them. Its case
+``case_retry_scrub`` checks how a retried lookup is resolved, as given in
+sections 5 and 5.2 of the Microarchitecture, through the lookup ops, snoops,
+memory requests and responses that the tracker sends. The two parts of the
+case are listed below.
+
+==================  ============================================================
+Part                Stimulus and check
+==================  ============================================================
+no lock             A lookup is retried with no claiming entry and no scrub lock
+                    of its set. It must look up again within 8 cycles of the
+                    retry decision, before any entry retires.
+scrub lock          A scrub probe of the set is taken with the admission
+                    register empty, and a lookup of the set follows two cycles
+                    later, before the scrub entry exists. The lookup is retried,
+                    and its retry resolves with the scrub entry live. For 40
+                    cycles after the retry no lookup, snoop, memory request or
+                    response of its line may leave, and ten requests of other
+                    sets waiting at admission must look up in ten consecutive
+                    cycles. After the scrub ends the line must look up exactly
+                    once more, within 16 cycles.
+==================  ============================================================
 
 4 Cover points
 ==============
