@@ -280,8 +280,17 @@ hit puts the new entry at the tail of that line's wait chain, or parks it
 behind the scrub lock. The replay queue beats new requests at admission.
 The request entry for the next admission is chosen a cycle ahead, so an
 entry freed in one cycle can be taken from the cycle after. A lookup that
-cannot allocate parks and is woken by the next retirement on its set or the
-next retirement of an internal entry.
+cannot allocate parks and is woken by the next retirement on its set. A
+lookup that parks because no internal entry is offered is also woken by the
+next retirement of any internal entry. One that parks only because the
+victim's holders have used up their share of the internal entries is woken
+instead by the retirement of an internal entry that counted against one of
+those holders, so that a cluster that is slow to answer its
+back-invalidations does not fill the replay queue, which goes ahead of new
+requests, each time another cluster's internal entry retires. The decision
+names the reason and the holders, and a retirement met while the lookup is in
+the snoop filter pipeline is kept with its kind and clusters so that the
+decision can tell whether it applies.
 
 5.1 Admission register
 ----------------------

@@ -356,6 +356,8 @@ package cghn_pkg;
     cl_t         owner;
     cl_vec_t     holders;
     sf_state_e   old_state;
+    logic        park_internal;
+    cl_vec_t     park_quota;
   } sf_decision_t;
 
   // Back-invalidation of a victim, spawned into an internal tracker entry

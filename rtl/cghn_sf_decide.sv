@@ -311,19 +311,26 @@ module cghn_sf_decide
   way_t        lookup_way;
   way_vec_t    lookup_ways;
   logic        lookup_full;
+  logic        park_internal;
+  cl_vec_t     park_quota;
 
   // A set with no victim and no movable way is full only when nothing in it
   // is pinned, because a pinned way frees up at its retirement.
   assign lookup_full = victim_set_full && (decide_pinned_d & way_poisoned) == '0;
 
   // An owned victim is not replaced: its back-invalidation empties the way
-  // and the request parks until that retires.
+  // and the request parks until that retires. A lookup parked for want of
+  // an internal entry is woken by any internal retirement, and one parked
+  // only for the internal-entry share of the victim's holders by the
+  // retirement of an internal entry that waited on one of them.
   always_comb begin
     lookup_result  = DEC_GO;
     lookup_err     = ERR_NONE;
     lookup_install = 1'b0;
     lookup_backinv = 1'b0;
     lookup_move    = 1'b0;
+    park_internal  = 1'b0;
+    park_quota     = '0;
     if (decide_claimed_d) begin
       lookup_result = DEC_RETRY;
     end else if (table_poison) begin
@@ -336,6 +343,8 @@ module cghn_sf_decide
       if (!victim_found && move_found && !lost_sf_full_d) begin
         if (move_backinv && !move_internal_ok) begin
           lookup_result = DEC_PARK;
+          park_internal = !decide_int_offer_d;
+          park_quota    = decide_int_offer_d ? move_holders & ~trk_sf_int_quota_ok : '0;
         end else begin
           lookup_install = 1'b1;
           lookup_backinv = move_backinv;
@@ -345,12 +354,18 @@ module cghn_sf_decide
         lookup_result = lookup_full ? DEC_ERROR : DEC_PARK;
         lookup_err    = lookup_full ? ERR_SET_FULL : ERR_NONE;
       end else if (victim_owned) begin
-        lookup_result  = DEC_PARK;
+        lookup_result = DEC_PARK;
         lookup_backinv = internal_ok;
+        park_internal = !decide_int_offer_d;
+        park_quota     = (decide_int_offer_d && !internal_ok) ?
+            victim_holders & ~trk_sf_int_quota_ok : '0;
       end else if (victim_shared) begin
-        lookup_result  = internal_ok ? DEC_GO : DEC_PARK;
+        lookup_result = internal_ok ? DEC_GO : DEC_PARK;
         lookup_install = internal_ok;
         lookup_backinv = internal_ok;
+        park_internal = !decide_int_offer_d;
+        park_quota     = (decide_int_offer_d && !internal_ok) ?
+            victim_holders & ~trk_sf_int_quota_ok : '0;
       end else begin
         lookup_install = 1'b1;
       end
@@ -491,6 +506,8 @@ module cghn_sf_decide
       sf_trk_dec.owner         = table_owner;
       sf_trk_dec.holders       = table_holders;
       sf_trk_dec.old_state     = table_old_state;
+      sf_trk_dec.park_internal = park_internal;
+      sf_trk_dec.park_quota    = park_quota;
       if (lookup_result == DEC_GO) begin
         sf_trk_dec.snp_targets      = table_snp_targets;
         sf_trk_dec.mem_read         = table_mem_read;

@@ -99,6 +99,7 @@ module cghn_tracker
   trk_vec_t                               entry_succ_valid;
   trk_t                                   entry_succ_idx       [TRK_DEPTH];
   cl_vec_t                                entry_quota_wait     [TRK_DEPTH];
+  cl_vec_t                                entry_quota_clusters [TRK_DEPTH];
   trk_vec_t                               entry_ack_expect;
   trk_vec_t                               entry_wdat_expect;
   cl_t                                    entry_wdat_cluster   [TRK_DEPTH];
@@ -214,6 +215,7 @@ module cghn_tracker
   trk_t     retire_idx_q;
   set_t     retire_set;
   logic     retire_internal;
+  cl_vec_t  retire_quota;
   logic     retire_way_valid;
   way_t     retire_way;
   logic     retire_succ_valid;
@@ -257,6 +259,7 @@ module cghn_tracker
   // Retire cycle. The entry is still intact and is read for the broadcast.
   assign retire_set        = line_set(entry_line[retire_idx_q]);
   assign retire_internal   = retire_valid_q && (retire_idx_q >= trk_t'(REQ_DEPTH));
+  assign retire_quota      = entry_quota_clusters[retire_idx_q];
   assign retire_way_valid  = entry_way_valid[retire_idx_q];
   assign retire_way        = entry_way[retire_idx_q];
   assign retire_succ_valid = retire_valid_q && entry_succ_valid[retire_idx_q];
@@ -333,10 +336,10 @@ module cghn_tracker
   // as pinned, so it notes the retirement as an entry in the lookup phase
   // does.
   logic     admit_park_wake;
+  logic     admit_set_wake;
 
-  assign admit_park_wake = retire_valid_q && (retire_internal || (retire_set == line_set(
-      admit_req.line
-  )));
+  assign admit_set_wake = retire_valid_q && (retire_set == line_set(admit_req.line));
+  assign admit_park_wake = admit_set_wake || retire_internal;
   assign admit_pred_retiring = (admit_link_hit & retire_grant_q) != '0;
   assign admit_idx = admit_new_valid ? admit_new_idx : admit_replay_idx;
   assign admit_mode = admit_pred_retiring ? MODE_WAKE : admit_mode_raw;
@@ -370,6 +373,7 @@ module cghn_tracker
         .admit_cluster(admit_cluster),
         .admit_req(admit_req),
         .admit_park_wake(admit_park_wake),
+        .admit_set_wake(admit_set_wake),
         .link_admit(admit_link_valid && !admit_pred_retiring && admit_link_hit[i]),
         .link_admit_idx(admit_idx),
         .link_retry(retry_link && (retry_claim_idx == trk_t'(i))),
@@ -387,6 +391,7 @@ module cghn_tracker
         .retire_valid(retire_valid_q),
         .retire_set(retire_set),
         .retire_internal(retire_internal),
+        .retire_quota(retire_quota),
         .wake_chain(wake_chain[i]),
         .inherit_way_valid(retire_way_valid),
         .inherit_way(retire_way),
@@ -425,6 +430,7 @@ module cghn_tracker
         .entry_succ_valid(entry_succ_valid[i]),
         .entry_succ_idx(entry_succ_idx[i]),
         .entry_quota_wait(entry_quota_wait[i]),
+        .entry_quota_clusters(entry_quota_clusters[i]),
         .entry_ack_expect(entry_ack_expect[i]),
         .entry_wdat_expect(entry_wdat_expect[i]),
         .entry_wdat_cluster(entry_wdat_cluster[i]),

@@ -17,6 +17,7 @@ module cghn_trk_entry
     input  cl_t             admit_cluster,
     input  ing_req_t        admit_req,
     input  logic            admit_park_wake,
+    input  logic            admit_set_wake,
     input  logic            link_admit,
     input  trk_t            link_admit_idx,
     input  logic            link_retry,
@@ -37,6 +38,7 @@ module cghn_trk_entry
     input  logic            retire_valid,
     input  set_t            retire_set,
     input  logic            retire_internal,
+    input  cl_vec_t         retire_quota,
     input  logic            wake_chain,
     input  logic            inherit_way_valid,
     input  way_t            inherit_way,
@@ -79,6 +81,7 @@ module cghn_trk_entry
     output logic            entry_succ_valid,
     output trk_t            entry_succ_idx,
     output cl_vec_t         entry_quota_wait,
+    output cl_vec_t         entry_quota_clusters,
     output logic            entry_ack_expect,
     output logic            entry_wdat_expect,
     output cl_t             entry_wdat_cluster,
@@ -121,6 +124,10 @@ module cghn_trk_entry
     logic             way_valid;
     way_t             way;
     logic             wake_seen;
+    logic             seen_internal;
+    cl_vec_t          seen_quota;
+    logic             park_internal;
+    cl_vec_t          park_quota;
     snp_op_e          snp_op;
     cl_vec_t          targets;
     resp_kind_e       resp;
@@ -225,6 +232,10 @@ module cghn_trk_entry
   logic        flush_done_hit;
   logic        scrub_done_hit;
   logic        park_wake_now;
+  logic        retire_on_set;
+  cl_vec_t     retire_quota_now;
+  logic        park_release;
+  logic        park_seen;
   synd_ident_t synd_ident;
 
   assign dec_hit = sf_trk_dec_valid && (sf_trk_dec.trk_idx == ME);
@@ -237,9 +248,19 @@ module cghn_trk_entry
   assign drained_hit = mem_trk_wr_drained_valid && (mem_trk_wr_drained_idx == ME) && run;
   assign flush_done_hit = mem_trk_flush_done_valid && (mem_trk_flush_done.trk_idx == ME) && run;
   assign scrub_done_hit = scr_trk_done_valid && (scr_trk_done_idx == ME) && run;
-  assign park_wake_now = retire_valid && (retire_internal || (retire_set == line_set(
-      entry_q.line
-  )));
+  assign retire_on_set = retire_valid && (retire_set == line_set(entry_q.line));
+  assign retire_quota_now = retire_internal ? retire_quota : '0;
+  assign park_wake_now = retire_on_set || retire_internal;
+
+  // A parked lookup waits for its set, and for an internal entry or for the
+  // internal entries that count against the victim's holders. Retirements
+  // met during the lookup are kept apart, so that the decision wakes the
+  // entry only for one that it waits on.
+  assign park_release = retire_on_set ||
+      (retire_internal && (entry_q.park_internal || (retire_quota & entry_q.park_quota) != '0));
+  assign park_seen = entry_q.wake_seen || retire_on_set ||
+      ((entry_q.seen_internal || retire_internal) && sf_trk_dec.park_internal) ||
+      (((entry_q.seen_quota | retire_quota_now) & sf_trk_dec.park_quota) != '0);
 
   always_comb begin
     wdat_hit   = 1'b0;
@@ -454,7 +475,7 @@ module cghn_trk_entry
         end
       end
       PH_PARK: begin
-        if (park_wake_now) begin
+        if (park_release) begin
           entry_d.phase = PH_WAKE;
         end
       end
@@ -465,7 +486,11 @@ module cghn_trk_entry
       end
       PH_QUEUED: begin
         if (admit_replay) begin
-          entry_d.wake_seen = park_wake_now;
+          entry_d.wake_seen     = retire_on_set;
+          entry_d.seen_internal = retire_internal;
+          entry_d.seen_quota    = retire_quota_now;
+          entry_d.park_internal = 1'b1;
+          entry_d.park_quota    = '0;
           case (admit_mode)
             MODE_CHAIN: entry_d.phase = PH_CHAIN;
             MODE_PARK:  entry_d.phase = park_wake_now ? PH_WAKE : PH_PARK;
@@ -476,6 +501,8 @@ module cghn_trk_entry
       end
       PH_RETRY: begin
         if (retry_resolve) begin
+          entry_d.park_internal = 1'b1;
+          entry_d.park_quota    = '0;
           case (retry_mode)
             MODE_CHAIN: entry_d.phase = PH_CHAIN;
             MODE_PARK:  entry_d.phase = park_wake_now ? PH_WAKE : PH_PARK;
@@ -484,9 +511,9 @@ module cghn_trk_entry
         end
       end
       PH_LOOKUP: begin
-        if (park_wake_now) begin
-          entry_d.wake_seen = 1'b1;
-        end
+        entry_d.wake_seen     = entry_q.wake_seen || retire_on_set;
+        entry_d.seen_internal = entry_q.seen_internal || retire_internal;
+        entry_d.seen_quota    = entry_q.seen_quota | retire_quota_now;
       end
       default: begin
       end
@@ -533,7 +560,9 @@ module cghn_trk_entry
           entry_d.phase = PH_RETRY;
         end
         default: begin
-          entry_d.phase = (entry_q.wake_seen || park_wake_now) ? PH_WAKE : PH_PARK;
+          entry_d.phase         = park_seen ? PH_WAKE : PH_PARK;
+          entry_d.park_internal = sf_trk_dec.park_internal;
+          entry_d.park_quota    = sf_trk_dec.park_quota;
         end
       endcase
     end
@@ -650,15 +679,18 @@ module cghn_trk_entry
     // a way handed over by a predecessor that retires in this cycle. It is
     // applied last to keep the hazard result near the register.
     if (admit_new) begin
-      entry_d           = '0;
-      entry_d.kind      = KIND_REQ;
-      entry_d.cluster   = admit_cluster;
-      entry_d.txn_id    = admit_req.txn_id;
-      entry_d.op        = admit_req.op;
-      entry_d.line      = admit_req.line;
-      entry_d.tail      = 1'b1;
-      entry_d.phase     = PH_LOOKUP;
-      entry_d.wake_seen = admit_park_wake;
+      entry_d               = '0;
+      entry_d.kind          = KIND_REQ;
+      entry_d.cluster       = admit_cluster;
+      entry_d.txn_id        = admit_req.txn_id;
+      entry_d.op            = admit_req.op;
+      entry_d.line          = admit_req.line;
+      entry_d.tail          = 1'b1;
+      entry_d.phase         = PH_LOOKUP;
+      entry_d.wake_seen     = admit_set_wake;
+      entry_d.seen_internal = retire_internal;
+      entry_d.seen_quota    = retire_quota_now;
+      entry_d.park_internal = 1'b1;
       if (admit_mode == MODE_CHAIN) begin
         entry_d.phase = PH_CHAIN;
       end else if (admit_mode == MODE_PARK) begin
@@ -743,6 +775,17 @@ module cghn_trk_entry
       end
     end else if (run && is_scrub && !entry_q.scrub_done) begin
       entry_quota_wait = entry_q.scrub_holders;
+    end
+  end
+
+  // Every cluster that this internal entry may have counted against, read
+  // at its retirement to wake the lookups parked on those clusters' shares
+  always_comb begin
+    entry_quota_clusters = '0;
+    if (is_backinv) begin
+      entry_quota_clusters = entry_q.targets | cl_onehot(entry_q.data_source);
+    end else if (is_scrub) begin
+      entry_quota_clusters = entry_q.scrub_holders;
     end
   end
 

@@ -292,6 +292,9 @@ module tb_cghn_tracker_env
         expect_kind[idx] = RESP_COMP;
         expect_err[idx]  = dec.err;
       end
+      // A forced park stands for a lookup without an internal entry, which
+      // any internal retirement wakes.
+      dec.park_internal = dec.result == DEC_PARK;
       entry_dec[idx] = dec;
       return;
     end
