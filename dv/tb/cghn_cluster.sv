@@ -37,6 +37,7 @@ package cghn_cluster_pkg;
     cl_vec_t    presence_at_issue;
     bit         alone_at_issue;
     longint     sent;
+    bit         home_done;
   endclass
 
   typedef struct {
@@ -60,6 +61,7 @@ package cghn_cluster_pkg;
   typedef struct {
     wdat_flit_t flit;
     line_key_t  line;
+    int         txid;
     bit         wb_last;
     int         bad_sources;
     bit         bad_optional;
@@ -740,7 +742,6 @@ package cghn_cluster_pkg;
         rm.exact_check(id, txn.op, line, txn.issued, txn.trk_idx, 1'b1, txn.grant,
                        txn.presence_at_issue);
       end
-      rm.presence_granted(id, line, txn.grant);
 
       queue_ack(txn.trk_idx);
       if (silent_after_read) silent = 1'b1;
@@ -842,7 +843,6 @@ package cghn_cluster_pkg;
             rm.exact_check(id, txn.op, line, txn.issued, flit.trk_idx, 1'b0, flit.grant,
                            txn.presence_at_issue);
           end
-          rm.presence_granted(id, line, flit.grant);
           cover_event(flit.grant == GRANT_UD ? EV_UPGRADE_COMP_UD : EV_UPGRADE_COMP_UC);
           queue_ack(flit.trk_idx);
           if (silent_after_read) silent = 1'b1;
@@ -852,25 +852,17 @@ package cghn_cluster_pkg;
         REQ_EVICT: begin
           // An Evict sent as an illegal request drops what the snoop left
           if (txn.crossed && state_of(line) != CL_I) drop(line);
-          rm.presence_clear(id, line);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         REQ_CLEAN_SHARED: begin
-          rm.check_mem_current(id, line, txn.issued, "CleanShared");
           cover_event(EV_CLEAN_SHARED);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         REQ_CLEAN_INVALID: begin
-          rm.check_mem_current(id, line, txn.issued, "CleanInvalid");
-          rm.check_gone(id, line, txn.issued, "CleanInvalid");
-          rm.presence_none(line);
           cover_event(EV_CLEAN_INVALID);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         REQ_MAKE_INVALID: begin
-          rm.check_gone(id, line, txn.issued, "MakeInvalid");
-          rm.make_invalid_done(line, txn.sent);
-          rm.presence_none(line);
           cover_event(EV_MAKE_INVALID);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
@@ -913,7 +905,7 @@ package cghn_cluster_pkg;
 
       // The specification clears the bit of an owner that writes back dirty
       // data, and leaves it open for clean or invalid data. Dirty data of a
-      // non-owner is logged once for the line or per beat.
+      // non-owner is logged once, as an illegal request.
       if (wbb_illegal.exists(line) || data_state != WDAT_DIRTY) rm.presence_unsure(line);
       else rm.presence_clear(id, line);
       for (int beat = 0; beat < BEATS; beat++) begin
@@ -924,9 +916,9 @@ package cghn_cluster_pkg;
         item.flit          = wdat_with_parity(item.flit);
         item.wb_last       = beat == BEATS - 1;
         item.line          = line;
-        item.bad_sources   = wbb_illegal.exists(line) ?
-            (1 << SYN_ILLEGAL) | (1 << SYN_BAD_WDAT) : 0;
-        item.bad_optional  = beat != 0;
+        item.txid          = txn.txid;
+        item.bad_sources   = wbb_illegal.exists(line) && beat == 0 ? 1 << SYN_ILLEGAL : 0;
+        item.bad_optional  = 1'b0;
         push_wdat(item);
       end
       wbb_state.delete(line);
@@ -962,19 +954,6 @@ package cghn_cluster_pkg;
         end
         finish(txn, END_ERROR, GRANT_I, err);
         return;
-      end
-
-      if (!rm.error_allowed(txn.op, line, err, txn.issued)) begin
-        rm.fail($sformatf("cluster %0d: op %0d of line %h got error %0d, holders %s", id, txn.op,
-                          line, err, rm.holders_text(line)));
-      end
-      rm.presence_unsure(line);
-      if (err == ERR_POISON) begin
-        void'(rm.expect_synd(1 << SYN_POISON, -1, id, -1, 0, longint'(line), 1'b0, "poison"));
-      end
-      if (err == ERR_SET_FULL) begin
-        void'(rm.expect_synd(1 << SYN_SET_FULL, -1, id, int'(line) % SF_SETS, 'hfff, -1, 1'b0,
-                             "set full", 1'b1));
       end
 
       // The line counts as not held after an error
@@ -1095,9 +1074,9 @@ package cghn_cluster_pkg;
       late = fatal_allowed() && late_snoop_pct != 0 && $urandom_range(99) < late_snoop_pct;
       no_data = !late && fatal_allowed() && data_state != WDAT_INVALID && missing_data_pct != 0 &&
           $urandom_range(99) < missing_data_pct;
-      // Snoop data that never comes may count as a snoop or a write data wait
+      // Snoop data that never comes is a write data wait
       if (late || no_data) begin
-        note_fatal(received, no_data ? 3 : 1);
+        note_fatal(received, no_data ? 2 : 1);
         if (data_state != WDAT_INVALID) begin
           withheld[line] = (withheld.exists(line) && withheld[line]) || data_state == WDAT_DIRTY;
         end
@@ -1343,7 +1322,7 @@ package cghn_cluster_pkg;
       case (item.fault)
         FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER, FAULT_NO_CREDIT, FAULT_DUP_ID: begin
           int tag;
-          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h3f,
+          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h43f,
                                longint'(item.line), 1'b1, item.fault.name());
           if (item.fault != FAULT_DUP_ID && txns.exists(txid)) txns[txid].synd_tag = tag;
         end
@@ -1363,8 +1342,8 @@ package cghn_cluster_pkg;
                            longint'(32'(item.flit)), 1'b1, "refused SRSP", 1'b1));
     endfunction
 
-    // Dirty data of a non-owner may be logged as illegal or as bad write
-    // data, and the specification names no identifier for the first
+    // Dirty data of a non-owner is logged once as an illegal request, with
+    // the write-back's transaction ID and line
     function void expect_wdat_synd(wdat_item_t item);
       if (item.bad_sources == 0) return;
       if (item.bad_sources == (1 << SYN_BAD_WDAT)) begin
@@ -1372,7 +1351,8 @@ package cghn_cluster_pkg;
                              longint'(32'(item.flit[$bits(wdat_flit_t)-1:DATA_W])),
                              !item.bad_optional, "refused WDAT", 1'b1));
       end else begin
-        void'(rm.expect_synd(item.bad_sources, -1, id, -1, 0, -1, !item.bad_optional,
+        void'(rm.expect_synd(item.bad_sources, int'(ERR_ILLEGAL), id, item.txid, 'h3f,
+                             longint'(item.line), !item.bad_optional,
                              "dirty data of a non-owner"));
       end
     endfunction
@@ -1478,18 +1458,30 @@ package cghn_cluster_pkg;
       dirty_sent_line.delete();
       dirty_sent_cycle.delete();
 
-      // The home may count a unique grant that it could not deliver as
-      // given, and then poisons the line
+      // A unique grant poisons its line once decided, delivered or not. A
+      // grant seen at the port was decided, and so was a ReadUnique or
+      // Upgrade whose memory read or snoop was seen. Otherwise whether the
+      // home had decided a request sent earlier is not seen at the ports,
+      // and a request never sent has no grant.
       foreach (txns[i]) begin
         if (txns[i].holds_line && txns[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
-          rm.poison_maybe(txns[i].line);
+          if ((txns[i].beat0_seen && txns[i].grant inside {GRANT_UC, GRANT_UD}) ||
+              (txns[i].sent != 0 && txns[i].op != REQ_READ_SHARED &&
+               rm.unique_decided(id, txns[i].line, txns[i].sent, cycle))) begin
+            rm.unique_grant_fenced(txns[i].line);
+          end else if (txns[i].sent != 0) begin
+            rm.poison_maybe(txns[i].line);
+          end
         end
       end
 
       // A MakeInvalid in flight may still discard dirty data and clear the
-      // poison, before or after the fence poisons the line
+      // poison, before or after the fence poisons the line. One whose Comp
+      // reached the port has already taken effect.
       foreach (txns[i]) begin
-        if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID) rm.fenced_make_invalid(txns[i].line);
+        if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID && !txns[i].home_done) begin
+          rm.fenced_make_invalid(txns[i].line);
+        end
       end
 
       // Requests in flight still meet the snoop filter, and the home may log
@@ -1612,7 +1604,45 @@ package cghn_cluster_pkg;
       return 1'b1;
     endfunction
 
+    // Transaction that a response flit answers, or null for the answer to a
+    // duplicate ID or a flit that names no live transaction
+    function cghn_txn flit_txn(txid_t txn_id, bit dup_answer);
+      if (dup_answer && dup_owed.exists(int'(txn_id))) return null;
+      if (!txns.exists(int'(txn_id))) return null;
+      return txns[int'(txn_id)];
+    endfunction
+
+    function bit counts_served(cghn_txn txn);
+      return txn.expect_err == ERR_NONE || (txn.expect_err == ERR_ILLEGAL && txn.crossed);
+    endfunction
+
+    // The home's side of a response, taken from the port after the requester
+    // has had its turn, and whether or not it is silent
+    function void home_rsp(cghn_txn txn, rsp_flit_t flit);
+      if (txn == null) return;
+      case (flit.op)
+        RSP_COMP: begin
+          if (counts_served(txn)) begin
+            txn.home_done = 1'b1;
+            rm.home_comp(id, txn.op, txn.line, txn.issued, txn.sent, flit.grant);
+          end
+        end
+        RSP_ERROR: begin
+          if (txn.expect_err == ERR_NONE) rm.home_error(id, txn.op, txn.line, flit.err, txn.issued);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void home_dat(cghn_txn txn, dat_flit_t flit);
+      if (txn == null || flit.beat != 1'b1 || !counts_served(txn)) return;
+      if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
+      txn.home_done = 1'b1;
+      rm.home_data(id, txn.line, flit.grant);
+    endfunction
+
     function void receive();
+      cghn_txn txn;
       if (in_snp_valid && !fence_cycle_flit("SNP")) begin
         snoops_seen++;
         rm.touch(line_of(in_snp_flit.addr));
@@ -1634,23 +1664,28 @@ package cghn_cluster_pkg;
         if (!rsp_parity_ok(in_rsp_flit)) rm.fail($sformatf("cluster %0d: RSP parity", id));
         if (rsp_avail == 0) rm.fail($sformatf("cluster %0d: RSP without a credit", id));
         rsp_avail--;
+        txn = flit_txn(in_rsp_flit.txn_id, in_rsp_flit.op == RSP_ERROR &&
+                       in_rsp_flit.err == ERR_DUP_ID);
         if (!silent) begin
           take_rsp(in_rsp_flit);
           rsp_owed++;
         end else if (owed_since < 0 && in_rsp_flit.op != RSP_ERROR) begin
           owed_since = cycle;
         end
+        home_rsp(txn, in_rsp_flit);
       end
       if (in_dat_valid && !fence_cycle_flit("DAT")) begin
         if (!dat_parity_ok(in_dat_flit)) rm.fail($sformatf("cluster %0d: DAT parity", id));
         if (dat_avail == 0) rm.fail($sformatf("cluster %0d: DAT without a credit", id));
         dat_avail--;
+        txn = flit_txn(in_dat_flit.txn_id, 1'b0);
         if (!silent) begin
           take_dat(in_dat_flit);
           dat_owed++;
         end else if (owed_since < 0) begin
           owed_since = cycle;
         end
+        home_dat(txn, in_dat_flit);
       end
     endfunction
 
