@@ -1618,6 +1618,8 @@
   `include "cghn_tests_rev.svh"
   `include "cghn_tests_leave.svh"
   `include "cghn_tests_snoopw.svh"
+  `include "cghn_tests_spec.svh"
+  `include "cghn_tests_scrub.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1690,6 +1692,12 @@
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
       "snoop_withhold_traffic":        test_snoop_withhold_traffic();
+      "case_spec_undelivered_grant":   test_case_spec_undelivered_grant();
+      "case_spec_snoop_data_wait":     test_case_spec_snoop_data_wait();
+      "case_spec_nonowner_dirty":      test_case_spec_nonowner_dirty();
+      "case_spec_error_queue":         test_case_spec_error_queue();
+      "case_spec_fence_walk":          test_case_spec_fence_walk();
+      "case_scrub_crossing":           test_case_scrub_crossing();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
