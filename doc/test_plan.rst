@@ -567,12 +567,19 @@ Test                             Stimulus and check                             
                                  before coh_ack falls and its data is written
 ``leave_register_write_back``    a cluster leaves with a WriteBack in the admission           10
                                  register: its data is written, and a later read returns it
+``leave_query_pending``          a scrub query reaches a leaving cluster after coh_req fell   10
+                                 and is answered after the leave walk: coh_ack stays high
+                                 until the answer
+``leave_snoop_data``             a leaving cluster answers a ReadUnique's snoop with dirty    10
+                                 data and sends the beats after the answer: coh_ack stays
+                                 high until the data, and the reader gets UD with it
 ===============================  ===========================================================  ==============
 
-The cluster model has three knobs for these tests: ``wb_data_invalid`` and
+The cluster model has five knobs for these tests: ``wb_data_invalid`` and
 ``wb_data_clean`` mark write-back data invalid or clean while the line is
 still held dirty, and ``snp_credits_held`` keeps SNP credits back without
-touching RSP and DAT.
+touching RSP and DAT. ``answer_lag`` and ``data_lag`` delay the SRSP flit and the
+WDAT beats of a snoop answer by a number of cycles after the answer is decided.
 
 3.6 Tracker retry cases
 -----------------------
