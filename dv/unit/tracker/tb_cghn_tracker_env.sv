@@ -125,6 +125,7 @@ module tb_cghn_tracker_env
   wdat_state_e  wb_state              [    line_t];
   dec_result_e  force_result          [    line_t] [$];
   err_e         force_err             [    line_t];
+  cl_vec_t      force_share           [    line_t];
   sf_backinv_t  backinv_on            [    line_t];
   logic         way_on                [    line_t];
   way_t         park_on_pin           [    line_t];
@@ -293,8 +294,11 @@ module tb_cghn_tracker_env
         expect_err[idx]  = dec.err;
       end
       // A forced park stands for a lookup without an internal entry, which
-      // any internal retirement wakes.
-      dec.park_internal = dec.result == DEC_PARK;
+      // any internal retirement wakes, or for one on the share of the named
+      // holders.
+      dec.park_internal = (dec.result == DEC_PARK) && !force_share.exists(line);
+      dec.park_quota = ((dec.result == DEC_PARK) && force_share.exists(line)) ?
+          force_share[line] : '0;
       entry_dec[idx] = dec;
       return;
     end
@@ -916,6 +920,23 @@ module tb_cghn_tracker_env
     end
   endtask
 
+  // Answers the held snoops of one line only
+  task automatic release_line(line_t line);
+    int keep[$];
+    while (held_snoops.size() != 0) begin
+      int idx;
+      idx = held_snoops.pop_front();
+      if (entry_line[idx] == line) begin
+        entry_snoop[idx] = SNOOP_DIRTY;
+        schedule(EV_SNP_RESULT, 1, idx, 0, 0);
+      end else begin
+        keep.push_back(idx);
+      end
+    end
+    held_snoops = keep;
+    snoop_mode[line] = SNOOP_DIRTY;
+  endtask
+
   task automatic release_held();
     foreach (snoop_mode[line]) begin
       if (snoop_mode[line] == SNOOP_HOLD) begin
@@ -1220,6 +1241,67 @@ module tb_cghn_tracker_env
     end
     if (lookup_count[line_park] != 2) begin
       fail("lookup parked on the internal entry did not replay once");
+    end
+  endtask
+
+  // A lookup parked only on the share of internal entries of one cluster is
+  // not woken by the retirement of an internal entry of another cluster,
+  // and is woken by one that waited on its cluster.
+  task automatic case_park_share();
+    line_t       line_share;
+    line_t       line_other;
+    line_t       line_park;
+    line_t       victim_share;
+    line_t       victim_other;
+    sf_backinv_t spawn;
+    int          internal_before;
+
+    line_share   = make_line(110, 1100);
+    victim_share = make_line(111, 1101);
+    line_other   = make_line(112, 1102);
+    victim_other = make_line(113, 1103);
+    line_park    = make_line(114, 1104);
+    spawn = '0;
+    spawn.line = victim_share;
+    spawn.set = line_set(victim_share);
+    spawn.holders = cl_vec_t'(1) << 5;
+    spawn.state = SF_SC;
+    backinv_on[line_share] = spawn;
+    snoop_mode[victim_share] = SNOOP_HOLD;
+    send(0, REQ_READ_SHARED, line_share);
+    repeat (20) @(negedge clk);
+    spawn.line = victim_other;
+    spawn.set = line_set(victim_other);
+    spawn.holders = cl_vec_t'(1) << 3;
+    backinv_on[line_other] = spawn;
+    snoop_mode[victim_other] = SNOOP_HOLD;
+    send(1, REQ_READ_SHARED, line_other);
+    repeat (20) @(negedge clk);
+
+    force_result[line_park].push_back(DEC_PARK);
+    force_share[line_park] = cl_vec_t'(1) << 5;
+    send(2, REQ_READ_UNIQUE, line_park);
+    repeat (40) @(negedge clk);
+    if (lookup_count[line_park] != 1) begin
+      fail("lookup parked on a share replayed without a wake-up");
+    end
+
+    // Another cluster's back-invalidation retires
+    internal_before = internal_retire_cycle;
+    release_line(victim_other);
+    repeat (60) @(negedge clk);
+    if (internal_retire_cycle == internal_before) begin
+      fail("back-invalidation of the other cluster did not retire");
+    end
+    if (lookup_count[line_park] != 1) begin
+      fail("lookup parked on a share woken by another cluster's internal entry");
+    end
+
+    release_held();
+    wait_idle("park on a share");
+    force_share.delete(line_park);
+    if (lookup_count[line_park] != 2) begin
+      fail("lookup parked on a share did not replay once");
     end
   endtask
 
@@ -2133,6 +2215,7 @@ module tb_cghn_tracker_env
     case_chain();
     case_park();
     case_backinv();
+    case_park_share();
     case_retry();
     case_scrub();
     case_fairness();
