@@ -53,6 +53,7 @@ package cghn_pkg;
   // ==========================================================================
 
   localparam int CL_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
+  localparam int CL_COUNT_W = $clog2(N_CLUSTERS + 1);
   localparam int WAY_W = $clog2(SF_WAYS);
   localparam int TRK_W = $clog2(TRK_DEPTH);
   localparam int INT_DEPTH = (TRK_DEPTH / 8 > 2) ? TRK_DEPTH / 8 : 2;

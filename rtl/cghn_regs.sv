@@ -32,6 +32,7 @@ module cghn_regs
     input  logic                          fen_reg_synd_event,
     input  synd_src_e                     fen_reg_synd_src,
     input  logic                          fen_reg_fence_event,
+    input  logic         [CL_COUNT_W-1:0] fen_reg_fence_count,
     input  logic                          sf_reg_backinv_event,
     input  logic                          scr_reg_probe_event,
     input  logic                          scr_reg_deferred_event,
@@ -97,12 +98,12 @@ module cghn_regs
   localparam int unsigned CNT_DEFERRED = 5;
 
   typedef struct packed {
-    logic       errors;
-    logic       fences;
-    logic       backinv;
-    logic       probes;
-    logic       deferred;
-    logic [7:0] clears;
+    logic                  errors;
+    logic [CL_COUNT_W-1:0] fences;
+    logic                  backinv;
+    logic                  probes;
+    logic                  deferred;
+    logic [7:0]            clears;
   } counter_event_t;
 
   logic                              access;
@@ -206,7 +207,7 @@ module cghn_regs
   // Fence entries of the log have a counter of their own.
   assign counter_event = '{
           errors: fen_reg_synd_event && (fen_reg_synd_src != SYN_FENCE),
-          fences: fen_reg_fence_event,
+          fences: fen_reg_fence_count,
           backinv: sf_reg_backinv_event,
           probes: scr_reg_probe_event,
           deferred: scr_reg_deferred_event,
@@ -229,7 +230,9 @@ module cghn_regs
       .reg_count_q(counter_q[CNT_ERRORS])
   );
 
-  cghn_reg_counter u_cnt_fences (
+  cghn_reg_counter #(
+      .INCREMENT(CL_COUNT_W)
+  ) u_cnt_fences (
       .clk        (clk),
       .rst_n      (rst_n),
       .reg_clear  (counter_clear[CNT_FENCES]),

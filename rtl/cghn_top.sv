@@ -222,6 +222,7 @@ module cghn_top
   logic                            fen_reg_synd_event;
   synd_src_e                       fen_reg_synd_src;
   logic                            fen_reg_fence_event;
+  logic        [   CL_COUNT_W-1:0] fen_reg_fence_count;
   coh_state_e                      fen_reg_coh_state          [N_CLUSTERS];
   logic                            fen_reg_walk_busy;
 
@@ -617,6 +618,7 @@ module cghn_top
       .fen_reg_synd_event (fen_reg_synd_event),
       .fen_reg_synd_src (fen_reg_synd_src),
       .fen_reg_fence_event (fen_reg_fence_event),
+      .fen_reg_fence_count (fen_reg_fence_count),
       .fen_reg_coh_state (fen_reg_coh_state),
       .fen_reg_walk_busy (fen_reg_walk_busy)
   );
@@ -649,6 +651,7 @@ module cghn_top
       .fen_reg_synd_event (fen_reg_synd_event),
       .fen_reg_synd_src (fen_reg_synd_src),
       .fen_reg_fence_event (fen_reg_fence_event),
+      .fen_reg_fence_count (fen_reg_fence_count),
       .sf_reg_backinv_event (sf_reg_backinv_event),
       .scr_reg_probe_event (scr_reg_probe_event),
       .scr_reg_deferred_event (scr_reg_deferred_event),

@@ -1689,6 +1689,7 @@
       "leave_snoop_pending":           test_leave_snoop_pending();
       "leave_query_pending":           test_leave_query_pending();
       "leave_snoop_data":              test_leave_snoop_data();
+      "fence_two_at_once":             test_fence_two_at_once();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
       "snoop_withhold_traffic":        test_snoop_withhold_traffic();

@@ -1,5 +1,5 @@
 // ============================================================================
-// cghn_tests_leave.svh : leave against snoops of other transactions
+// cghn_tests_leave.svh : leave and fence against other transactions
 // ============================================================================
 
   // ==========================================================================
@@ -128,6 +128,57 @@
     reg_write(REG_TIMEOUT, 32'd1024);
     do_request(reader, REQ_WRITE_BACK, line, END_GRANT);
     do_request(leaver == 1 ? 0 : 1, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Two fences in one cycle
+  // ==========================================================================
+
+  // Two clusters each read a line that the other holds dirty and answer no
+  // snoop, so their snoop waits start a cycle apart and end on one tick.
+  // Both are fenced in the same cycle, and CNT_FENCES counts two.
+  task automatic test_fence_two_at_once();
+    line_key_t   line_a;
+    line_key_t   line_b;
+    int          a;
+    int          b;
+    int          ticket_a;
+    int          ticket_b;
+    logic [31:0] count;
+    logic [31:0] words[$];
+    need_clusters(2);
+    a      = 0;
+    b      = last_cluster();
+    line_a = line_at(241, 0);
+    line_b = line_at(242, 0);
+    reg_write(REG_TIMEOUT, 32'd256);
+    join_clusters(CL_ALL);
+    do_request(a, REQ_READ_UNIQUE, line_a, END_DATA, GRANT_UC, 1'b1);
+    do_request(b, REQ_READ_UNIQUE, line_b, END_DATA, GRANT_UC, 1'b1);
+    wait_quiet();
+    reg_write(REG_CNT_FENCES, 32'h0);
+
+    cl[a].missing_snoop_pct = 100;
+    cl[b].missing_snoop_pct = 100;
+    ticket_a = cl[a].read_shared(line_b);
+    ticket_b = cl[b].read_shared(line_a);
+    wait_fenced(a);
+    wait_fenced(b);
+    cl[a].missing_snoop_pct = 0;
+    cl[b].missing_snoop_pct = 0;
+    if (cl[a].fence_cycle != cl[b].fence_cycle) begin
+      fail($sformatf("clusters fenced in cycles %0d and %0d, not in one cycle",
+                     cl[a].fence_cycle, cl[b].fence_cycle));
+    end
+    cycles(4);
+    reg_read(REG_CNT_FENCES, count);
+    if (count != 32'd2) fail($sformatf("CNT_FENCES %0d after two clusters were fenced", count));
+    wait_walk_done();
+    drain_syndromes(words);
+    expect_logged(words, SYN_FENCE, ERR_NONE, a, line_b, 1'b0);
+    expect_logged(words, SYN_FENCE, ERR_NONE, b, line_a, 1'b0);
     wait_quiet();
     pass();
   endtask

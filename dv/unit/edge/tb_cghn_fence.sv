@@ -12,49 +12,50 @@ module tb_cghn_fence;
   // Design under test
   // ==========================================================================
 
-  logic                        clk;
-  logic                        rst_n;
-  cl_vec_t                     cl_hn_coh_req;
-  cl_vec_t                     hn_cl_coh_ack;
-  logic                        sf_all_init_done;
-  cl_vec_t                     fen_all_active;
-  cl_vec_t                     fen_all_join;
-  cl_vec_t                     fen_all_fenced;
-  logic                        fen_all_tick;
-  logic        [TIMEOUT_W-1:0] reg_all_timeout;
-  cl_vec_t                     snp_fen_timeout;
-  cl_vec_t                     trk_fen_timeout;
-  cl_vec_t                     rsp_fen_timeout;
-  cl_vec_t                     trk_fen_busy;
-  cl_vec_t                     trk_fen_own_busy;
-  cl_vec_t                     ing_fen_req_pending;
-  logic                        fen_trk_walk_valid;
-  fence_walk_t                 fen_trk_walk;
-  logic                        trk_fen_walk_ready;
-  logic                        sf_fen_walk_ack;
-  logic                        reg_fen_unfence_valid;
-  cl_t                         reg_fen_unfence_cluster;
-  logic                        ing_fen_synd_valid;
-  synd_t                       ing_fen_synd;
-  logic                        fen_ing_synd_ready;
-  logic                        trk_fen_synd_valid;
-  synd_t                       trk_fen_synd;
-  logic                        fen_trk_synd_ready;
-  logic                        snp_fen_synd_valid;
-  synd_t                       snp_fen_synd;
-  logic                        fen_snp_synd_ready;
-  logic                        mem_fen_synd_valid;
-  synd_t                       mem_fen_synd;
-  logic                        fen_mem_synd_ready;
-  logic                        reg_fen_synd_pop;
-  logic                        fen_reg_synd_valid;
-  synd_t                       fen_reg_synd;
-  logic                        fen_reg_synd_overflow;
-  logic                        fen_reg_synd_event;
-  synd_src_e                   fen_reg_synd_src;
-  logic                        fen_reg_fence_event;
-  coh_state_e                  fen_reg_coh_state       [N_CLUSTERS];
-  logic                        fen_reg_walk_busy;
+  logic                         clk;
+  logic                         rst_n;
+  cl_vec_t                      cl_hn_coh_req;
+  cl_vec_t                      hn_cl_coh_ack;
+  logic                         sf_all_init_done;
+  cl_vec_t                      fen_all_active;
+  cl_vec_t                      fen_all_join;
+  cl_vec_t                      fen_all_fenced;
+  logic                         fen_all_tick;
+  logic        [ TIMEOUT_W-1:0] reg_all_timeout;
+  cl_vec_t                      snp_fen_timeout;
+  cl_vec_t                      trk_fen_timeout;
+  cl_vec_t                      rsp_fen_timeout;
+  cl_vec_t                      trk_fen_busy;
+  cl_vec_t                      trk_fen_own_busy;
+  cl_vec_t                      ing_fen_req_pending;
+  logic                         fen_trk_walk_valid;
+  fence_walk_t                  fen_trk_walk;
+  logic                         trk_fen_walk_ready;
+  logic                         sf_fen_walk_ack;
+  logic                         reg_fen_unfence_valid;
+  cl_t                          reg_fen_unfence_cluster;
+  logic                         ing_fen_synd_valid;
+  synd_t                        ing_fen_synd;
+  logic                         fen_ing_synd_ready;
+  logic                         trk_fen_synd_valid;
+  synd_t                        trk_fen_synd;
+  logic                         fen_trk_synd_ready;
+  logic                         snp_fen_synd_valid;
+  synd_t                        snp_fen_synd;
+  logic                         fen_snp_synd_ready;
+  logic                         mem_fen_synd_valid;
+  synd_t                        mem_fen_synd;
+  logic                         fen_mem_synd_ready;
+  logic                         reg_fen_synd_pop;
+  logic                         fen_reg_synd_valid;
+  synd_t                        fen_reg_synd;
+  logic                         fen_reg_synd_overflow;
+  logic                         fen_reg_synd_event;
+  synd_src_e                    fen_reg_synd_src;
+  logic                         fen_reg_fence_event;
+  logic        [CL_COUNT_W-1:0] fen_reg_fence_count;
+  coh_state_e                   fen_reg_coh_state       [N_CLUSTERS];
+  logic                         fen_reg_walk_busy;
 
   cghn_fence u_dut (
       .clk                    (clk),
@@ -98,6 +99,7 @@ module tb_cghn_fence;
       .fen_reg_synd_event     (fen_reg_synd_event),
       .fen_reg_synd_src       (fen_reg_synd_src),
       .fen_reg_fence_event    (fen_reg_fence_event),
+      .fen_reg_fence_count    (fen_reg_fence_count),
       .fen_reg_coh_state      (fen_reg_coh_state),
       .fen_reg_walk_busy      (fen_reg_walk_busy)
   );
@@ -295,10 +297,10 @@ module tb_cghn_fence;
 
     // Leave: the walk waits for the cluster's own requests and clears
     // without poison, then coh_ack drops once idle
-    walk_ops               = 0;
-    trk_fen_busy[0]        = 1'b1;
-    trk_fen_own_busy[0]    = 1'b1;
-    cl_hn_coh_req[0]       = 1'b0;
+    walk_ops            = 0;
+    trk_fen_busy[0]     = 1'b1;
+    trk_fen_own_busy[0] = 1'b1;
+    cl_hn_coh_req[0]    = 1'b0;
     cycles(2);
     expect_state(0, COH_LEAVING, "leave");
     cycles(10);

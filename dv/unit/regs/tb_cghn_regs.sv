@@ -43,6 +43,7 @@ module tb_cghn_regs;
   logic                          reg_fen_synd_pop;
   coh_state_e                    fen_reg_coh_state       [N_CLUSTERS];
   logic                          fen_reg_fence_event;
+  logic         [CL_COUNT_W-1:0] fen_reg_fence_count;
   logic                          fen_reg_synd_event;
   synd_src_e                     fen_reg_synd_src;
   logic                          sf_reg_backinv_event;
@@ -96,6 +97,7 @@ module tb_cghn_regs;
       .fen_reg_synd_event       (fen_reg_synd_event),
       .fen_reg_synd_src         (fen_reg_synd_src),
       .fen_reg_fence_event      (fen_reg_fence_event),
+      .fen_reg_fence_count      (fen_reg_fence_count),
       .sf_reg_backinv_event     (sf_reg_backinv_event),
       .scr_reg_probe_event      (scr_reg_probe_event),
       .scr_reg_deferred_event   (scr_reg_deferred_event),
@@ -198,6 +200,7 @@ module tb_cghn_regs;
     fen_reg_synd_event     = counter == 0;
     fen_reg_synd_src       = SYN_TIMEOUT;
     fen_reg_fence_event    = counter == 1;
+    fen_reg_fence_count    = CL_COUNT_W'(counter == 1);
     sf_reg_backinv_event   = counter == 2;
     scr_reg_probe_event    = counter == 3;
     scr_reg_clear_count    = (counter == 4) ? 8'(amount) : 8'd0;
@@ -208,6 +211,7 @@ module tb_cghn_regs;
     fen_reg_synd_event     = 1'b0;
     fen_reg_synd_src       = SYN_INGRESS;
     fen_reg_fence_event    = 1'b0;
+    fen_reg_fence_count    = '0;
     sf_reg_backinv_event   = 1'b0;
     scr_reg_probe_event    = 1'b0;
     scr_reg_clear_count    = 8'd0;
@@ -331,15 +335,27 @@ module tb_cghn_regs;
       if (unfences != 0) fail($sformatf("unfence of %0d, not a cluster, gave a pulse", value));
     end
 
-    // Fence counter
+    // Fence counter, one cluster at a time and then every cluster at once
     repeat (3) begin
       @(negedge clk);
       fen_reg_fence_event = 1'b1;
+      fen_reg_fence_count = CL_COUNT_W'(1);
       @(negedge clk);
       fen_reg_fence_event = 1'b0;
+      fen_reg_fence_count = '0;
     end
     apb_read(ADDR_CNT_FENCES, data, slverr);
     if (data != 32'd3) fail($sformatf("fence counter %0d", data));
+    @(negedge clk);
+    fen_reg_fence_event = 1'b1;
+    fen_reg_fence_count = CL_COUNT_W'(N_CLUSTERS);
+    @(negedge clk);
+    fen_reg_fence_event = 1'b0;
+    fen_reg_fence_count = '0;
+    apb_read(ADDR_CNT_FENCES, data, slverr);
+    if (data != 32'(3 + N_CLUSTERS)) begin
+      fail($sformatf("fence counter %0d after %0d clusters fenced at once", data, N_CLUSTERS));
+    end
 
     test_counters();
 
