@@ -1619,6 +1619,7 @@
   `include "cghn_tests_spec.svh"
   `include "cghn_tests_scrub.svh"
   `include "cghn_tests_snoopw.svh"
+  `include "cghn_tests_leave.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1686,8 +1687,12 @@
       "fence_flits_rejoin":            test_fence_flits_rejoin();
       "snoop_wait_ports":              test_snoop_wait_ports();
       "leave_snoop_pending":           test_leave_snoop_pending();
+      "leave_query_pending":           test_leave_query_pending();
+      "leave_snoop_data":              test_leave_snoop_data();
+      "fence_two_at_once":             test_fence_two_at_once();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
+      "snoop_withhold_traffic":        test_snoop_withhold_traffic();
       "case_spec_undelivered_grant":   test_case_spec_undelivered_grant();
       "case_spec_snoop_data_wait":     test_case_spec_snoop_data_wait();
       "case_spec_nonowner_dirty":      test_case_spec_nonowner_dirty();
