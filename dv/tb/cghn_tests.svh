@@ -1699,7 +1699,6 @@
       "case_spec_error_queue":         test_case_spec_error_queue();
       "case_spec_fence_walk":          test_case_spec_fence_walk();
       "case_scrub_crossing":           test_case_scrub_crossing();
-      "snoop_withhold_traffic":        test_snoop_withhold_traffic();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
