@@ -268,7 +268,7 @@ Test                       Covers                                              S
 ``scrub_crossing``         scrub queries meeting requests of the same line     11
 ``case_scrub_crossing``    ReadShared (also of a stale line), ReadUnique,      11, 13
                            WriteBackFull and MakeInvalid of a line in the set
-                           that the scrubber queries next, swept over 24
+                           that the scrubber queries next, swept over 22
                            cycles around the probe at intervals of 16 and 9.
                            The outcome table holds either way, the line is
                            queried exactly when the request came after the

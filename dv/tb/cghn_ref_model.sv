@@ -427,10 +427,9 @@ package cghn_ref_pkg;
     // Responses at the requester's port
     // ========================================================================
 
-    // The home has done its work on the line by the time it sends the final
-    // response, so these take effect when the flit is on the port. A
-    // requester that has gone silent never takes the flit, yet the snoops
-    // and the discarded data are just as real.
+    // The home has finished its work on the line when it sends the final
+    // response, so these take effect when the flit is on the port, also for
+    // a requester that has gone silent and never takes it.
 
     // Comp of a request that the requester counts as served
     function void home_comp(int cluster, logic [3:0] op, line_key_t line, longint issued,
