@@ -51,29 +51,10 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        elsewhere can leave a channel unreached, and it counts stopped flits
        from internal signals of the snoop ports and data queues, because no
        port shows a flit that did not leave.
-   * - Snoop wait under traffic
-     - Section 7.4 bounds the snoop wait from port events only on an idle
-       block. Under traffic it requires that a cluster keeping its SNP
-       credits back does not lengthen the other clusters' snoop waits (mean
-       within N_CLUSTERS cycles, 99th percentile within 4 x N_CLUSTERS).
-       ``snoop_withhold_traffic`` fails it. When that cluster has more
-       requests waiting on its own back-invalidations than its share of
-       internal entries, the mean wait goes from 60.71 to 109.63 cycles and
-       the 99th percentile from 106 to 195 at the default build (104.47 to
-       196.89 and 169 to 333 at the mid build, seed 1, four-state). A request
-       that allocates in a set whose victim that cluster holds is not
-       covered and not measured.
    * - Fence windows without a directed case
      - No directed case places a fence between a CompAck and the retirement
        of its entry, or fails the memory write of a fenced requester's
        collected dirty data. Only the random fault tests can reach them.
-   * - Error responses dropped by the ingress
-     - ``case_spec_error_queue`` fails. A cluster that keeps its RSP
-       credits back inside the timeout and sends more than five refused
-       requests loses the error responses of the rest (identifier bit 10 in
-       their log entries), although section 9.1 gives every request sent
-       with a credit its response, so those transaction IDs are never
-       answered.
    * - Fenced requests without a grant at the port
      - Sections 9.1, 9.3, 9.4 and 13.1 state one outcome for each fault, and
        the fault tests accept only it. For a fenced requester's request that
@@ -219,3 +200,20 @@ named.
        ``fault_fatal``, ``fault_dup_full_load``, ``fault_mix`` and
        ``case_fence_victim_owner`` at the max build pass in Verilator within
        the 300 s test limit (67 to 96 s of CPU each through ``make test``).
+   * - Error responses dropped by the ingress
+     - Each cluster's REQ channel has an input buffer ahead of the
+       transaction ID check, held while the cluster's error queue is full,
+       so only a refusal sent without a credit can lose its error response
+       (``case_spec_error_queue``, ``tb_cghn_ingress``).
+   * - Snoop wait under traffic
+     - A lookup parked on its victim holders' share of internal entries is
+       woken only by its set or by an internal entry of those holders, so a
+       cluster that keeps its SNP credits back no longer delays the others'
+       snoops through replays (``snoop_withhold_traffic``, seed 1, four-state:
+       mean 58.85 to 55.35 cycles and 99th percentile 108 to 109 at the
+       default build, mean 98.20 to 105.34 against a limit of 107.20 and
+       99th percentile 163 to 186 against 199 at the mid build). A request
+       whose victim that cluster holds is not covered by section 7.4.
+   * - Two clusters fenced in one cycle
+     - ``CNT_FENCES`` adds every cluster fenced in a cycle
+       (``fence_two_at_once``, ``fault_fatal`` default seed 9).
