@@ -65,6 +65,9 @@ module cghn_axi_mem
   int unsigned rresp_error_pct = 0;
   int unsigned bresp_error_pct = 0;
 
+  // Lines whose every write is answered with SLVERR
+  bit          bresp_error_line[line_key_t];
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -275,6 +278,7 @@ module cghn_axi_mem
           data[beat*DATA_W+:DATA_W] = wbeat.data;
         end
         error = bresp_error_pct != 0 && $urandom_range(99) < bresp_error_pct;
+        if (bresp_error_line.exists(write.line)) error = 1'b1;
         trace(write.line, $sformatf("AXI write id %0d data %h", write.id, data[BEATS*DATA_W-1-:32]));
         if (error) begin
           rm.mem_write_error[write.line] = 1'b1;
