@@ -541,6 +541,40 @@ Test                             Stimulus and check                             
                                  before coh_ack falls and its data is written
 ``leave_register_write_back``    a cluster leaves with a WriteBack in the admission           10
                                  register: its data is written, and a later read returns it
+``fence_ack_window_unique``      a requester is fenced for a snoop of another line that it    9.4, 11
+                                 leaves unanswered, the fence aimed at every cycle from 1 to
+                                 10 after the CompAck of its ReadUnique, before the tracker
+                                 entry retires: the line is poisoned each time, and exact
+                                 reads after MakeInvalid show no bit of the fenced cluster
+``fence_ack_window_shared``      the same sweep for a ReadShared granted SC with the dirty    9.4, 11
+                                 data of an owner: the owner keeps O, and its Upgrade after
+                                 the fence snoops nobody
+``fence_collected_write_error``  a requester is fenced while its ReadUnique waits for the     9.4, 11, 13.1
+                                 owner's dirty snoop data, and the memory write of that data
+                                 gets SLVERR: a memory write entry naming the owner and the
+                                 tracker index, ``IRQ_STATUS.MEM_WRITE``, error 8 or memory
+                                 data for later reads, and memory data after MakeInvalid
+``leave_walk_read_unique``       a cluster leaves after dropping a UQ line silently, and a    8.2, 10
+                                 ReadUnique of another cluster snoops it before the walk
+                                 reaches the set and is answered after the walk: UC, coh_ack
+                                 falls after the answer, nothing logged, no fence, and exact
+                                 reads after the leaver joins again
+``leave_walk_upgrade``           the same for an Upgrade by the owner of an OW line whose     8.2, 10
+                                 sharer leaves: Comp UD
+``leave_walk_write_back``        the owner of an OW line writes it back while its sharer      8.2, 10
+                                 leaves, and its data is held until the walk has ended: the
+                                 data is written and a later read gets UC with no snoop
+``leave_walk_make_invalid``      the ``leave_walk_read_unique`` case for MakeInvalid          8.2, 10
+``leave_walk_clean_shared``      the ``leave_walk_read_unique`` case for CleanShared          8.2, 10
+``leave_walk_clean_invalid``     the ``leave_walk_read_unique`` case for CleanInvalid         8.2, 10
+``leave_walk_victim``            the leaver holds every way of a set, and a miss of another   8.4, 10
+                                 cluster back-invalidates one of them across the walk: the
+                                 miss gets UC, and the old lines read UC with no snoop
+``leave_walk_scrub_move``        a scrub probe moves a poisoned OW line into the lost-line    8.1, 9.4, 10
+                                 table and back-invalidates its sharer, which then leaves
+                                 with the snoop unanswered: coh_ack falls after the answer,
+                                 the table names the fenced owner, and the line answers
+                                 error 8 until MakeInvalid
 ===============================  ===========================================================  ==============
 
 The cluster model has three knobs for these tests: ``wb_data_invalid`` and

@@ -1580,6 +1580,7 @@
   `include "cghn_tests_known.svh"
   `include "cghn_tests_pres.svh"
   `include "cghn_tests_rev.svh"
+  `include "cghn_tests_fencewin.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1649,6 +1650,17 @@
       "leave_snoop_pending":           test_leave_snoop_pending();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
+      "fence_ack_window_unique":       test_fence_ack_window(1'b1);
+      "fence_ack_window_shared":       test_fence_ack_window(1'b0);
+      "fence_collected_write_error":   test_fence_collected_write_error();
+      "leave_walk_read_unique":        test_leave_walk(WALK_READ_UNIQUE);
+      "leave_walk_upgrade":            test_leave_walk(WALK_UPGRADE);
+      "leave_walk_write_back":         test_leave_walk(WALK_WRITE_BACK);
+      "leave_walk_make_invalid":       test_leave_walk(WALK_MAKE_INVALID);
+      "leave_walk_clean_shared":       test_leave_walk(WALK_CLEAN_SHARED);
+      "leave_walk_clean_invalid":      test_leave_walk(WALK_CLEAN_INVALID);
+      "leave_walk_victim":             test_leave_walk(WALK_BACK_INVALIDATION);
+      "leave_walk_scrub_move":         test_leave_walk_scrub_move();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
