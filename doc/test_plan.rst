@@ -549,6 +549,8 @@ Test                             Stimulus and check                             
 ``fence_ack_window_shared``      the same sweep for a ReadShared granted SC with the dirty    9.4, 11
                                  data of an owner: the owner keeps O, and its Upgrade after
                                  the fence snoops nobody
+``fence_ack_window_shared_uc``   the same sweep for a ReadShared of a line nobody holds,      9.4, 11
+                                 granted UC: the line is poisoned each time
 ``fence_collected_write_error``  a requester is fenced while its ReadUnique waits for the     9.4, 11, 13.1
                                  owner's dirty snoop data, and the memory write of that data
                                  gets SLVERR: a memory write entry naming the owner and the
@@ -575,6 +577,14 @@ Test                             Stimulus and check                             
                                  with the snoop unanswered: coh_ack falls after the answer,
                                  the table names the fenced owner, and the line answers
                                  error 8 until MakeInvalid
+``leave_race_*``                 the ``leave_walk_*`` cases for ReadUnique, Upgrade,          8.2, 8.4, 10
+                                 write-back, MakeInvalid, CleanShared, CleanInvalid and a
+                                 victim, each in 25 rounds that move the leaver's answer,
+                                 or the held write-back data, from 40 cycles before the end
+                                 of the walk to 8 after it in steps of 2. No request ends
+                                 before the answer it waits for, and every round is checked
+                                 as its ``leave_walk_*`` case. They run at the smallest
+                                 build, where a walk takes 256 cycles.
 ===============================  ===========================================================  ==============
 
 The cluster model has three knobs for these tests: ``wb_data_invalid`` and

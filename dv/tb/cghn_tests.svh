@@ -1650,8 +1650,9 @@
       "leave_snoop_pending":           test_leave_snoop_pending();
       "dat_credit_release":            test_dat_credit_release();
       "dat_held_fence":                test_dat_held_fence();
-      "fence_ack_window_unique":       test_fence_ack_window(1'b1);
-      "fence_ack_window_shared":       test_fence_ack_window(1'b0);
+      "fence_ack_window_unique":       test_fence_ack_window(WINDOW_READ_UNIQUE);
+      "fence_ack_window_shared":       test_fence_ack_window(WINDOW_SHARED_OWNED);
+      "fence_ack_window_shared_uc":    test_fence_ack_window(WINDOW_SHARED_ALONE);
       "fence_collected_write_error":   test_fence_collected_write_error();
       "leave_walk_read_unique":        test_leave_walk(WALK_READ_UNIQUE);
       "leave_walk_upgrade":            test_leave_walk(WALK_UPGRADE);
@@ -1661,6 +1662,13 @@
       "leave_walk_clean_invalid":      test_leave_walk(WALK_CLEAN_INVALID);
       "leave_walk_victim":             test_leave_walk(WALK_BACK_INVALIDATION);
       "leave_walk_scrub_move":         test_leave_walk_scrub_move();
+      "leave_race_read_unique":        test_leave_race(WALK_READ_UNIQUE);
+      "leave_race_upgrade":            test_leave_race(WALK_UPGRADE);
+      "leave_race_write_back":         test_leave_race(WALK_WRITE_BACK);
+      "leave_race_make_invalid":       test_leave_race(WALK_MAKE_INVALID);
+      "leave_race_clean_shared":       test_leave_race(WALK_CLEAN_SHARED);
+      "leave_race_clean_invalid":      test_leave_race(WALK_CLEAN_INVALID);
+      "leave_race_victim":             test_leave_race(WALK_BACK_INVALIDATION);
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

@@ -50,6 +50,12 @@
   // cycles of where it is aimed. Each round aims the fence at one offset
   // after the CompAck, learned from the rounds before, until every offset
   // of the window has been met at the ports.
+  typedef enum int {
+    WINDOW_READ_UNIQUE,
+    WINDOW_SHARED_OWNED,
+    WINDOW_SHARED_ALONE
+  } window_kind_e;
+
   localparam int ACK_WINDOW         = 10;
   localparam int ACK_WINDOW_ROUNDS  = 40;
   localparam int ACK_WINDOW_TIMEOUT = 16;
@@ -75,7 +81,7 @@
   // One round. A positive lead issues the bait read first, a negative one
   // the fenced cluster's read. The offset is the fence cycle minus the
   // CompAck cycle, or 0 when no CompAck left before the fence.
-  task automatic ack_window_round(bit unique_read, int round, int lead, int skew,
+  task automatic ack_window_round(window_kind_e kind, int round, int lead, int skew,
                                   output int offset, output longint fence_delay,
                                   output longint ack_delay);
     line_key_t bait;
@@ -88,16 +94,23 @@
     longint    read_at;
     longint    start;
     bit        granted;
+    bit        unique_read;
+    logic [3:0] op;
+    unique_read = kind == WINDOW_READ_UNIQUE;
+    op          = unique_read ? REQ_READ_UNIQUE : REQ_READ_SHARED;
     fenced  = last_cluster();
     healthy = survivor(0);
     bait    = line_at(ACK_WINDOW_SET + 2 * round, 1);
     line    = line_at(ACK_WINDOW_SET + 2 * round + 1, 1);
 
-    // The fenced cluster holds the bait E. For a ReadShared the healthy
-    // cluster owns the line dirty, so the read is granted SC with its data
-    // and the healthy cluster keeps O.
+    // The fenced cluster holds the bait E. For a ReadShared of an owned
+    // line the healthy cluster owns it dirty, so the read is granted SC
+    // with its data and the healthy cluster keeps O. A ReadShared of a line
+    // nobody holds is granted UC.
     do_request(fenced, REQ_READ_UNIQUE, bait, END_DATA, GRANT_UC);
-    if (!unique_read) do_request(healthy, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    if (kind == WINDOW_SHARED_OWNED) begin
+      do_request(healthy, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
+    end
     wait_quiet();
 
     // Bait and read. The skew moves both against the tick of the timeout,
@@ -111,12 +124,10 @@
       bait_ticket = cl[healthy].read_shared(bait);
       bait_at = cycle;
       cycles(lead);
-      ticket  = cl[fenced].request(unique_read ? REQ_READ_UNIQUE : REQ_READ_SHARED, line,
-                                   unique_read);
+      ticket  = cl[fenced].request(op, line, unique_read);
       read_at = cycle;
     end else begin
-      ticket  = cl[fenced].request(unique_read ? REQ_READ_UNIQUE : REQ_READ_SHARED, line,
-                                   unique_read);
+      ticket  = cl[fenced].request(op, line, unique_read);
       read_at = cycle;
       cycles(-lead);
       bait_ticket = cl[healthy].read_shared(bait);
@@ -134,7 +145,7 @@
     offset      = window_ack_cycle >= 0 ? int'(window_fall_cycle - window_ack_cycle) : 0;
     granted     = cl[fenced].done(ticket) && cl[fenced].results[ticket].kind == END_DATA;
     $display("[%0d] ACK_WINDOW round %0d %s lead %0d skew %0d fence %0d after the bait, CompAck %0d after the read, offset %0d",
-             cycle, round, unique_read ? "ReadUnique" : "ReadShared", lead, skew, fence_delay,
+             cycle, round, kind.name(), lead, skew, fence_delay,
              ack_delay, offset);
     if (window_ack_cycle >= 0 && !granted) fail("CompAck sent for a read that was not granted");
 
@@ -145,7 +156,7 @@
     wait_idle(1 << healthy);
 
     // Outcome of the read
-    if (unique_read) begin
+    if (kind != WINDOW_SHARED_OWNED) begin
       if (granted) begin
         expect_result(fenced, ticket, END_DATA, GRANT_UC);
         expect_poisoned(healthy, line, $sformatf("granted unique in round %0d", round));
@@ -178,7 +189,7 @@
     // be served from memory alone.
     rejoin_fenced(fenced);
     while (cycle - window_fall_cycle < SF_SETS + 128) cycles(16);
-    if (unique_read) begin
+    if (kind != WINDOW_SHARED_OWNED) begin
       exact_read(healthy, line, GRANT_UC, "after the fence");
       do_request(healthy, REQ_MAKE_INVALID, line, END_COMP);
     end else begin
@@ -194,7 +205,7 @@
   endtask
 
   // Runs one round unless that lead and skew were tried
-  task automatic ack_window_try(bit unique_read, ref int round, input int lead, input int skew,
+  task automatic ack_window_try(window_kind_e kind, ref int round, input int lead, input int skew,
                                 ref int seen[int], ref bit tried[int],
                                 output longint fence_delay, output longint ack_delay);
     int offset;
@@ -202,12 +213,12 @@
     ack_delay   = -1;
     if (tried.exists(2 * lead + skew)) return;
     tried[2*lead+skew] = 1'b1;
-    ack_window_round(unique_read, round, lead, skew, offset, fence_delay, ack_delay);
+    ack_window_round(kind, round, lead, skew, offset, fence_delay, ack_delay);
     if (offset > 0) seen[offset] = seen.exists(offset) ? seen[offset] + 1 : 1;
     round++;
   endtask
 
-  task automatic test_fence_ack_window(bit unique_read);
+  task automatic test_fence_ack_window(window_kind_e kind);
     int     seen   [int];
     bit     tried  [int];
     int     round;
@@ -229,7 +240,7 @@
     round = 0;
     lead  = 0;
     do begin
-      ack_window_try(unique_read, round, lead, 0, seen, tried, fence_delay, ack_delay);
+      ack_window_try(kind, round, lead, 0, seen, tried, fence_delay, ack_delay);
       lead += 8;
       if (round > 4) fail("no CompAck left before the fence");
     end while (ack_delay < 0);
@@ -238,11 +249,11 @@
     // A sweep of the CompAck across the window, then neighbouring leads and
     // the other skew for offsets that the tick of the timeout skipped
     for (int aim = 0; aim <= ACK_WINDOW + 1; aim++) begin
-      ack_window_try(unique_read, round, base - aim, 0, seen, tried, fence_delay, ack_delay);
+      ack_window_try(kind, round, base - aim, 0, seen, tried, fence_delay, ack_delay);
     end
     for (int d = 1; d <= ACK_WINDOW; d++) begin
       for (int step = 0; step < 10 && !seen.exists(d) && round < ACK_WINDOW_ROUNDS; step++) begin
-        ack_window_try(unique_read, round, base - d + (step / 2) * ((step / 2) % 2 ? 1 : -1),
+        ack_window_try(kind, round, base - d + (step / 2) * ((step / 2) % 2 ? 1 : -1),
                        (step + 1) % 2, seen, tried, fence_delay, ack_delay);
       end
     end
@@ -504,25 +515,42 @@
     if (words.size() != 0) fail($sformatf("%0d syndrome entries logged", words.size() / 2));
   endtask
 
-  task automatic test_leave_walk(walk_kind_e kind);
+  // Snoop answers of one cluster at its port
+  int     answer_cluster = -1;
+  longint answer_cycle   = -1;
+
+  always @(posedge clk) begin
+    if (answer_cluster >= 0 && cl_hn_srsp_valid[answer_cluster] === 1'b1 &&
+        cl_hn_srsp_flit[answer_cluster].op != SRSP_COMP_ACK) begin
+      answer_cycle = cycle;
+    end
+  end
+
+  // One leave with the request of the kind live across the walk, on lines
+  // of the given tag. With answer_at negative the leaver answers long after
+  // the walk, and otherwise that many cycles after coh_req fell. The
+  // leaver joins again at the end, and every line used is made invalid.
+  task automatic leave_walk_round(walk_kind_e kind, int tag, int answer_at,
+                                  output longint walk_cycles);
     line_key_t   line;
     line_key_t   held[$];
     int          leaver;
     int          healthy;
     int          ticket;
+    int          index;
     int          fences[N_CLUSTERS];
     int          errors[N_CLUSTERS];
     bit          snooped;
+    bit          released;
     snp_op_e     snoop;
     longint      lowered;
+    logic [31:0] status;
     logic [31:0] words[$];
-    need_clusters(2);
     leaver  = last_cluster();
     healthy = 0;
-    line    = line_at(WALK_SET, 0);
-    reg_write(REG_TIMEOUT, 32'(walk_timeout()));
-    cl[leaver].cache_lines = 2 * SF_WAYS + 4;
-    join_clusters(CL_ALL);
+    line    = line_at(WALK_SET, tag);
+    answer_cluster = leaver;
+    answer_cycle   = -1;
 
     // Line held by the leaver: E alone, or S beside the healthy owner in O.
     // For a back-invalidation the leaver holds every way of the set E and
@@ -535,11 +563,11 @@
         held.push_back(line);
       end
       WALK_BACK_INVALIDATION: begin
-        for (int tag = 0; tag < SF_WAYS; tag++) begin
-          held.push_back(line_at(WALK_SET, tag));
-          do_request(leaver, REQ_READ_SHARED, held[tag], END_DATA, GRANT_UC);
+        for (int way = 0; way < SF_WAYS; way++) begin
+          held.push_back(line_at(WALK_SET, tag + way));
+          do_request(leaver, REQ_READ_SHARED, held[way], END_DATA, GRANT_UC);
         end
-        line = line_at(WALK_SET, SF_WAYS + 1);
+        line = line_at(WALK_SET, tag + SF_WAYS + 1);
       end
       default: begin
         do_request(leaver, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
@@ -588,7 +616,7 @@
       end
     endcase
 
-    // The snoop waits at the leaver while the walk passes the set
+    // The snoop waits at the leaver while the walk runs
     if (kind == WALK_BACK_INVALIDATION) begin
       longint start;
       int     victim;
@@ -600,25 +628,40 @@
         if (cycle - start > 1000) fail("no back-invalidation reached the leaver");
       end
       walk_expect_snoop(leaver, held[victim], SNP_CLEAN_INVALID, lowered);
-      $display("LEAVE_WALK victim line %h", held[victim]);
+      index = snoop_waiting(leaver, held[victim]);
     end else if (snooped) begin
       walk_expect_snoop(leaver, line, snoop, lowered);
+      index = snoop_waiting(leaver, line);
     end else begin
       wait_done(healthy, ticket);
       expect_result(healthy, ticket, END_GRANT);
     end
-    if (snooped) begin
-      walk_expect_held(leaver);
-      if (kind != WALK_BACK_INVALIDATION && cl[healthy].done(ticket)) begin
-        fail("request answered before the leaver answered its snoop");
-      end
-    end else begin
-      wait_walk_done();
-      release_wdat(healthy);
-    end
+    if (snooped && answer_at >= 0) cl[leaver].snoops[index].due = lowered + answer_at;
 
-    // The request ends as the table gives it
+    // Length of the walk, read back to back
+    // Length of the walk, read back to back. Held write-back data leaves
+    // at answer_at, or once the walk has ended.
+    released = snooped;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (!released && answer_at >= 0 && cycle >= lowered + answer_at) begin
+        release_wdat(healthy);
+        released = 1'b1;
+      end
+    end while (status[STATUS_WALK_BUSY]);
+    walk_cycles = cycle - lowered;
+    if (snooped && answer_at < 0) walk_expect_held(leaver);
+    if (!released && answer_at >= 0) begin
+      while (cycle < lowered + answer_at) cycles(1);
+    end
+    if (!released) release_wdat(healthy);
+
+    // The request ends as the table gives it, after the leaver's answer
     wait_done(healthy, ticket, 20 * SF_SETS);
+    if (snooped && (answer_cycle < 0 || cl[healthy].results[ticket].ended <= answer_cycle)) begin
+      fail($sformatf("request ended in cycle %0d, the leaver answered in cycle %0d",
+                     cl[healthy].results[ticket].ended, answer_cycle));
+    end
     case (kind)
       WALK_READ_UNIQUE:       expect_result(healthy, ticket, END_DATA, GRANT_UC);
       WALK_UPGRADE:           expect_result(healthy, ticket, END_COMP, GRANT_UD);
@@ -650,7 +693,49 @@
     endcase
     exact_read(leaver, line, GRANT_SC, "after the leaver joined again");
     walk_expect_healthy(leaver, fences, errors);
+
+    // Lines of the round made invalid for the next
+    foreach (held[i]) do_request(healthy, REQ_MAKE_INVALID, held[i], END_COMP);
+    if (kind == WALK_BACK_INVALIDATION) do_request(healthy, REQ_MAKE_INVALID, line, END_COMP);
     wait_quiet();
+  endtask
+
+  task automatic test_leave_walk(walk_kind_e kind);
+    longint walk_cycles;
+    need_clusters(2);
+    reg_write(REG_TIMEOUT, 32'(walk_timeout()));
+    cl[last_cluster()].cache_lines = 2 * SF_WAYS + 4;
+    join_clusters(CL_ALL);
+    leave_walk_round(kind, 0, -1, walk_cycles);
+    pass();
+  endtask
+
+  // The leaver's answer swept across the end of the walk, from RACE_SPAN
+  // cycles before it to a few after, so that the transaction's own update
+  // of the set meets the walk's clear of the leaver's bit in the pipeline.
+  // For a write-back the held data is released at those times instead.
+  // The first round measures the walk. A request that must wait for the
+  // answer is checked not to end before it in every round.
+  localparam int RACE_SPAN = 40;
+  localparam int RACE_STEP = 2;
+
+  task automatic test_leave_race(walk_kind_e kind);
+    longint walk_cycles;
+    longint measured;
+    int     round;
+    need_clusters(2);
+    reg_write(REG_TIMEOUT, 32'(walk_timeout()));
+    cl[last_cluster()].cache_lines = 2 * SF_WAYS + 4;
+    join_clusters(CL_ALL);
+    leave_walk_round(kind, 0, -1, measured);
+    $display("LEAVE_RACE walk of %0d cycles", measured);
+    round = 1;
+    for (int offset = -RACE_SPAN; offset <= 8; offset += RACE_STEP) begin
+      leave_walk_round(kind, round * (SF_WAYS + 2), int'(measured) + offset, walk_cycles);
+      $display("LEAVE_RACE round %0d answer %0d cycles from the walk's end, walk %0d", round,
+               offset, walk_cycles);
+      round++;
+    end
     pass();
   endtask
 
