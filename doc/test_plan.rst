@@ -543,7 +543,7 @@ Test                             Stimulus and check                             
                                  register: its data is written, and a later read returns it
 ``fence_ack_window_unique``      a requester is fenced for a snoop of another line that it    9.4, 11
                                  leaves unanswered, the fence aimed at every cycle from 1 to
-                                 10 after the CompAck of its ReadUnique, before the tracker
+                                 14 after the CompAck of its ReadUnique, before the tracker
                                  entry retires: the line is poisoned each time, and exact
                                  reads after MakeInvalid show no bit of the fenced cluster
 ``fence_ack_window_shared``      the same sweep for a ReadShared granted SC with the dirty    9.4, 11

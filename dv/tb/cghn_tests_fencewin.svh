@@ -56,7 +56,7 @@
     WINDOW_SHARED_ALONE
   } window_kind_e;
 
-  localparam int ACK_WINDOW         = 10;
+  localparam int ACK_WINDOW         = 14;
   localparam int ACK_WINDOW_ROUNDS  = 40;
   localparam int ACK_WINDOW_TIMEOUT = 16;
   localparam int ACK_WINDOW_SET     = 100;
