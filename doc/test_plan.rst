@@ -212,6 +212,12 @@ remove, and the errors that poison or faults allow. Requests that meet on
 one line are served in an order that the specification leaves free, so for
 them only legality is checked.
 
+The home's side of a final response (the presence bits it sets or clears,
+the data that a MakeInvalid discards, and the memory and remaining copies
+checked at a Comp) is applied when the flit is on the requester's port,
+whether or not the requester takes it. A requester that goes silent after
+its request therefore cannot leave the model behind the home.
+
 3 Tests
 =======
 
@@ -260,6 +266,16 @@ Test                       Covers                                              S
 ``scrub_stale``            stale bits of dropped lines found by SnpQuery and   1, 8.3
                            cleared, and not snooped again
 ``scrub_crossing``         scrub queries meeting requests of the same line     11
+``case_scrub_crossing``    ReadShared (also of a stale line), ReadUnique,      11, 13
+                           WriteBackFull and MakeInvalid of a line in the set
+                           that the scrubber queries next, swept over 24
+                           cycles around the probe at intervals of 16 and 9.
+                           The outcome table holds either way, the line is
+                           queried exactly when the request came after the
+                           probe and is then served after the answer, and
+                           no poison, fence or error is seen. ``CNT_CLEARS``
+                           equals the queries answered I, and ``CNT_PROBES``
+                           less ``CNT_DEFERRED`` the intervals enabled.
 ``sf_victim``              a set with twice as many lines as ways, victims     8.4, 11
                            with live transactions on the set
 ``fence_dirty_lines``      a cluster fenced while it owns dirty lines, error   9.4
@@ -344,8 +360,11 @@ The checks below are added to those of section 2.
 * A line whose snoop data was held back dirty answers error 8 until
   MakeInvalid.
 * Every log entry matches a fault or an allowed event (poison, set full,
-  flits of a fenced cluster), the log never overflows, and ``CNT_FENCES``
-  and ``CNT_ERRORS`` equal the fences and entries seen.
+  flits of a fenced cluster), and every entry that a fault requires is
+  found by the end of the run. The log may overflow when requests that
+  waited behind a fenced owner meet its poison together, faster than the log
+  drains. ``CNT_FENCES`` equals the fences seen, and ``CNT_ERRORS`` equals
+  the entries seen, or exceeds them after an overflow.
 
 Entries whose identifier or SYND1 differ from section 13 are counted and
 fail the run at its end, so that the other checks still run. A flit sent to
@@ -448,7 +467,7 @@ Plusarg                  Effect
 ``+mem_latency=N``       fixes the memory latency at N cycles
 =======================  =====================================================================
 
-3.4 Containment, interrupts and parallel data
+3.5 Containment, interrupts and parallel data
 ---------------------------------------------
 
 The tests below check that a faulty cluster or memory stays contained, that
@@ -533,6 +552,13 @@ Test                             Stimulus and check                             
                                  random traffic with no second fence
 ``snoop_wait_ports``             the bound of 7.4 checked from the REQ flit to the SNP flit   7.4
                                  at the ports
+``snoop_withhold_traffic``       one cluster keeps its SNP credits back in stretches of 256   7.4, 9.3
+                                 to 640 cycles while the others run the random mix on lines
+                                 of sets that it never uses. Phases with and without the
+                                 stretches alternate on the same pools and operation counts,
+                                 and the snoop waits of the other clusters must meet the
+                                 limits of 7.4. No cluster is fenced. Default and mid
+                                 builds, since the min build has two clusters.
 ``leave_snoop_pending``          a cluster leaves while a snoop to it is unanswered: coh_ack  10
                                  stays high until the answer, and no healthy read gets error
                                  8
@@ -591,6 +617,73 @@ The cluster model has three knobs for these tests: ``wb_data_invalid`` and
 ``wb_data_clean`` mark write-back data invalid or clean while the line is
 still held dirty, and ``snp_credits_held`` keeps SNP credits back without
 touching RSP and DAT.
+
+3.6 Tracker retry cases
+-----------------------
+
+The tracker's own testbench, ``tb_cghn_tracker``, stands in for the snoop
+filter, the snoop engine, the memory port, the fence unit and the scrubber,
+and forces snoop filter decisions where a case needs them. Its case
+``case_retry_scrub`` checks how a retried lookup is resolved, as given in
+sections 5 and 5.2 of the Microarchitecture, through the lookup ops, snoops,
+memory requests and responses that the tracker sends. The two parts of the
+case are listed below.
+
+==================  ============================================================
+Part                Stimulus and check
+==================  ============================================================
+no lock             A lookup is retried with no claiming entry and no scrub lock
+                    of its set. It must look up again within 8 cycles of the
+                    retry decision, before any entry retires.
+scrub lock          A scrub probe of the set is taken with the admission
+                    register empty, and a lookup of the set follows two cycles
+                    later, before the scrub entry exists. The lookup is retried,
+                    and its retry resolves with the scrub entry live. For 40
+                    cycles after the retry no lookup, snoop, memory request or
+                    response of its line may leave, and ten requests of other
+                    sets waiting at admission must look up in ten consecutive
+                    cycles. After the scrub ends the line must look up exactly
+                    once more, within 16 cycles.
+==================  ============================================================
+
+3.7 Fault outcome rules
+-----------------------
+
+The tests below pin one outcome where a fault could be read two ways. Each
+runs at the default and smallest builds. The fault tests of section 3.2
+check the same rules in random traffic: a fence entry names write data alone
+for missing snoop data, dirty write data of a non-owner gives one illegal
+entry with its transaction ID and line, no ingress entry marks a dropped
+error response, and every fence walk ends within 16 cycles a set of its
+start. A fenced cluster's unique grant that was seen at its port, or its
+ReadUnique or Upgrade whose memory read or snoop was seen with no other
+request on the line, must leave the line poisoned. For its other requests
+the ports do not show whether the home had decided them, so either outcome
+passes.
+
+===============================  ===========================================================  ==============
+Test                             Stimulus and check                                           Section
+===============================  ===========================================================  ==============
+``case_spec_undelivered_grant``  the last cluster keeps its one DAT credit back. A UC grant   9.4, 11
+                                 whose first beat left, a ReadUnique served from memory and
+                                 one served by a dirty owner, both held in the home, are
+                                 poisoned by the credit fence. A held SC grant is not.
+``case_spec_snoop_data_wait``    an owner answers a snoop with data and sends none, dirty     9.3, 13.1
+                                 and clean: a timeout entry and a fence entry that name
+                                 write data alone. An owner that never answers gets a fence
+                                 entry naming the snoop.
+``case_spec_nonowner_dirty``     a sharer of an SC line writes back dirty data, beside        8.3, 9.1
+                                 another sharer and alone: write grant, one illegal entry
+                                 with its transaction ID and line, no bad write data entry,
+                                 memory unchanged
+``case_spec_error_queue``        the last cluster keeps its one RSP credit back for 300       9.1, 13
+                                 cycles while it sends twelve requests with bad parity:
+                                 every request gets error 1, no entry marks a dropped
+                                 response, no fence
+``case_spec_fence_walk``         a fence on an idle block, then under heavy traffic of the    9.4
+                                 others: the walk ends within SF_SETS + 8 cycles, then
+                                 within 16 cycles a set
+===============================  ===========================================================  ==============
 
 4 Cover points
 ==============
