@@ -1620,6 +1620,7 @@
   `include "cghn_tests_scrub.svh"
   `include "cghn_tests_snoopw.svh"
   `include "cghn_tests_leave.svh"
+  `include "cghn_tests_fencewin.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1699,6 +1700,25 @@
       "case_spec_error_queue":         test_case_spec_error_queue();
       "case_spec_fence_walk":          test_case_spec_fence_walk();
       "case_scrub_crossing":           test_case_scrub_crossing();
+      "fence_ack_window_unique":       test_fence_ack_window(WINDOW_READ_UNIQUE);
+      "fence_ack_window_shared":       test_fence_ack_window(WINDOW_SHARED_OWNED);
+      "fence_ack_window_shared_uc":    test_fence_ack_window(WINDOW_SHARED_ALONE);
+      "fence_collected_write_error":   test_fence_collected_write_error();
+      "leave_walk_read_unique":        test_leave_walk(WALK_READ_UNIQUE);
+      "leave_walk_upgrade":            test_leave_walk(WALK_UPGRADE);
+      "leave_walk_write_back":         test_leave_walk(WALK_WRITE_BACK);
+      "leave_walk_make_invalid":       test_leave_walk(WALK_MAKE_INVALID);
+      "leave_walk_clean_shared":       test_leave_walk(WALK_CLEAN_SHARED);
+      "leave_walk_clean_invalid":      test_leave_walk(WALK_CLEAN_INVALID);
+      "leave_walk_victim":             test_leave_walk(WALK_BACK_INVALIDATION);
+      "leave_walk_scrub_move":         test_leave_walk_scrub_move();
+      "leave_race_read_unique":        test_leave_race(WALK_READ_UNIQUE);
+      "leave_race_upgrade":            test_leave_race(WALK_UPGRADE);
+      "leave_race_write_back":         test_leave_race(WALK_WRITE_BACK);
+      "leave_race_make_invalid":       test_leave_race(WALK_MAKE_INVALID);
+      "leave_race_clean_shared":       test_leave_race(WALK_CLEAN_SHARED);
+      "leave_race_clean_invalid":      test_leave_race(WALK_CLEAN_INVALID);
+      "leave_race_victim":             test_leave_race(WALK_BACK_INVALIDATION);
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
