@@ -304,8 +304,11 @@ The release adds an admission register between the cluster request FIFOs and
 the tracker, a DAT output stage that holds a beat for a missing credit, and
 fixes found by the seed sweep and by the rule tests. Rows R1 to R7 were
 worked against the admission register as it was written. A second, separate
-reading of its RTL worked rows R14 to R19 and found the two leave faults. The other rows are faults that a test showed, each with the test
-that failed before its fix.
+reading of its RTL worked rows R14 to R19 and found the two leave faults.
+Rows R20 to R26 were worked by reading the leave walk against each live
+transaction kind of another cluster, with a directed test for each. The
+other rows are faults that a test showed, each with the test that failed
+before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -458,3 +461,77 @@ that failed before its fix.
      - None needed. The credit returns once at the take into the register,
        and a dropped request returns none.
      - tb_cghn_tracker (case_stage_fence), scrub tests, fence tests
+   * - R20
+     - A leaving cluster answers a ReadUnique, Upgrade, CleanShared,
+       CleanInvalid or back-invalidation snoop with data, and the data beats
+       reach the home after the answer.
+     - hang, data loss
+     - A tracker entry that waits for snoop data keeps its data source busy,
+       so the leave waits for the data. The leave had ended on the answer and
+       the beats were discarded at the fall of coh_ack.
+     - leave_snoop_data
+   * - R21
+     - A scrub query reaches a cluster after it lowered coh_req and is
+       answered after the leave walk ends.
+     - wrong response
+     - The snoop engine reports every cluster still pending in any entry, and
+       the leave waits while it is.
+     - leave_query_pending
+   * - R22
+     - ReadUnique or Upgrade of a line whose entry holds a stale bit of the
+       leaver, with the walk between the lookup and the retirement.
+     - none
+     - None needed. The lookup writes UQ of the requester, which holds no bit
+       of the leaver.
+     - leave_walk_read_unique, leave_walk_upgrade, leave_race_*
+   * - R23
+     - WriteBackFull of the owner of an OW line with the leaver as a sharer,
+       the walk before the data, with the data dirty, clean or invalid.
+     - none
+     - None needed. The pinned way keeps its tag, and the poison of rule 16
+       keeps the sharers that remain.
+     - leave_walk_write_back
+   * - R24
+     - CleanShared of a stale UQ line of the leaver, and CleanInvalid or
+       MakeInvalid of a line it holds.
+     - none
+     - None needed. The walk writes INV under the pinned way and the update
+       changes nothing.
+     - leave_walk_clean_shared, leave_walk_clean_invalid,
+       leave_walk_make_invalid
+   * - R25
+     - Back-invalidation of a UQ or OW victim of the leaver in flight.
+     - none
+     - None needed. The walk empties the way early and the back-invalidation
+       writes INV.
+     - leave_walk_victim
+   * - R26
+     - Scrub move of a poisoned way with the leaver as a sharer.
+     - none
+     - None needed. Either order leaves the line in the table and the
+       leaver's bit gone.
+     - leave_walk_scrub_move
+   * - R27
+     - A cluster keeps its SNP credits back with more lookups on its own
+       back-invalidations than its share of internal entries.
+     - performance
+     - A lookup parked on its holders' share is woken only by its set or by
+       an internal entry that counted against them. Every internal retirement
+       had woken it, and its replays went ahead of new requests of every
+       cluster.
+     - snoop_withhold_traffic, tb_cghn_tracker (case_park_share)
+   * - R28
+     - Two clusters fenced in the same cycle.
+     - wrong count
+     - The fence unit reports how many clusters it fenced in the cycle, and
+       CNT_FENCES adds that number.
+     - fence_two_at_once, fault_fatal default seed 9, tb_cghn_regs
+   * - R29
+     - A cluster that keeps its RSP credits back inside the timeout sends
+       more refused requests than its error queue holds.
+     - lost response, hang of those IDs
+     - Each cluster's REQ channel has an input buffer ahead of the
+       transaction ID check, held while the error queue is full. Only a
+       refusal sent without a credit can be dropped, and a fence or leave
+       clears the buffer and the queue.
+     - case_spec_error_queue, tb_cghn_ingress, formal cghn_ingress
