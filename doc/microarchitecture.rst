@@ -20,8 +20,9 @@ The units and their files are listed below.
 =========================  =======================  ==========================================================
 Unit                       Top file                 Job
 =========================  =======================  ==========================================================
-Ingress checker            ``cghn_ingress.sv``      flit registers, header parity, legality, quarter, ID-in-use
-                                                    table, request FIFOs, credit return, routing of SRSP and WDAT
+Ingress checker            ``cghn_ingress.sv``      flit registers, REQ input buffers held while the error queue
+                                                    is full, header parity, legality, quarter, ID-in-use table,
+                                                    request FIFOs, credit return, routing of SRSP and WDAT
 Transaction tracker        ``cghn_tracker.sv``      entries, op arbiter, hazard CAM, wait chains, replay queue,
                                                     parking, per-entry sequencing, pinned ways
 Snoop filter               ``cghn_sf.sv``           four banks, read-modify-write pipeline with bypass, protocol
