@@ -20,6 +20,7 @@ module cghn_rr_arb #(
   logic [$clog2(N)-1:0] masked_index;
   logic [        N-1:0] unmasked_gnt;
   logic [$clog2(N)-1:0] unmasked_index;
+  logic [        N-1:0] grant_prefix;
   // A grant exists whenever a request does
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *)logic                 unmasked_found;
@@ -61,12 +62,21 @@ module cghn_rr_arb #(
   // Pointer
   // ==========================================================================
 
+  // The grant and every bit above it, as a prefix OR of log depth. A
+  // subtract here gave a ripple chain that failed timing at 128 entries.
+  always_comb begin
+    grant_prefix = arb_gnt;
+    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
+      grant_prefix = grant_prefix | (grant_prefix << shift);
+    end
+  end
+
   // The mask keeps the requesters above the last taken grant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       priority_mask_q <= '1;
     end else if (arb_advance && (arb_req != '0)) begin
-      priority_mask_q <= ~(arb_gnt | (arb_gnt - 1'b1));
+      priority_mask_q <= grant_prefix << 1;
     end
   end
 
