@@ -53,6 +53,7 @@ package cghn_pkg;
   // ==========================================================================
 
   localparam int CL_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
+  localparam int CL_COUNT_W = $clog2(N_CLUSTERS + 1);
   localparam int WAY_W = $clog2(SF_WAYS);
   localparam int TRK_W = $clog2(TRK_DEPTH);
   localparam int INT_DEPTH = (TRK_DEPTH / 8 > 2) ? TRK_DEPTH / 8 : 2;
@@ -356,6 +357,8 @@ package cghn_pkg;
     cl_t         owner;
     cl_vec_t     holders;
     sf_state_e   old_state;
+    logic        park_internal;
+    cl_vec_t     park_quota;
   } sf_decision_t;
 
   // Back-invalidation of a victim, spawned into an internal tracker entry

@@ -38,6 +38,7 @@ package cghn_cluster_pkg;
     bit         alone_at_issue;
     longint     sent;
     bit         home_done;
+    bit         unique_at_port;
   endclass
 
   typedef struct {
@@ -61,6 +62,7 @@ package cghn_cluster_pkg;
   typedef struct {
     wdat_flit_t flit;
     line_key_t  line;
+    int         txid;
     bit         wb_last;
     int         bad_sources;
     bit         bad_optional;
@@ -80,6 +82,14 @@ package cghn_cluster_pkg;
     line_key_t  line;
     longint     due;
   } late_item_t;
+
+  // Flit of a snoop answer decided at once and sent after a lag
+  typedef struct {
+    bit         is_srsp;
+    srsp_item_t srsp;
+    wdat_item_t wdat;
+    longint     due;
+  } lag_item_t;
 
   // Cycles before a fence in which a sent flit may still be discarded
   localparam int FENCE_DISCARD = 32;
@@ -103,6 +113,11 @@ package cghn_cluster_pkg;
     // Cycles before a snoop is answered
     int unsigned snoop_delay_min  = 0;
     int unsigned snoop_delay_max  = 2;
+    // Cycles from a snoop's answer to its SRSP flit and to its WDAT beats.
+    // The answer is decided when the snoop is due, and its flits may go
+    // out after coh_req has fallen.
+    int unsigned answer_lag       = 0;
+    int unsigned data_lag         = 0;
 
     // Random traffic
     bit          random_on;
@@ -210,6 +225,7 @@ package cghn_cluster_pkg;
     wdat_item_t  wdat_q[$];
     snoop_item_t snoops[$];
     late_item_t  late_q[$];
+    lag_item_t   lag_q[$];
 
     // Lines whose snoop data was held back, dirty or clean
     bit          withheld[line_key_t];
@@ -890,7 +906,7 @@ package cghn_cluster_pkg;
 
       // The specification clears the bit of an owner that writes back dirty
       // data, and leaves it open for clean or invalid data. Dirty data of a
-      // non-owner is logged once for the line or per beat.
+      // non-owner is logged once, as an illegal request.
       if (wbb_illegal.exists(line) || data_state != WDAT_DIRTY) rm.presence_unsure(line);
       else rm.presence_clear(id, line);
       for (int beat = 0; beat < BEATS; beat++) begin
@@ -901,9 +917,9 @@ package cghn_cluster_pkg;
         item.flit          = wdat_with_parity(item.flit);
         item.wb_last       = beat == BEATS - 1;
         item.line          = line;
-        item.bad_sources   = wbb_illegal.exists(line) ?
-            (1 << SYN_ILLEGAL) | (1 << SYN_BAD_WDAT) : 0;
-        item.bad_optional  = beat != 0;
+        item.txid          = txn.txid;
+        item.bad_sources   = wbb_illegal.exists(line) && beat == 0 ? 1 << SYN_ILLEGAL : 0;
+        item.bad_optional  = 1'b0;
         push_wdat(item);
       end
       wbb_state.delete(line);
@@ -1059,9 +1075,9 @@ package cghn_cluster_pkg;
       late = fatal_allowed() && late_snoop_pct != 0 && $urandom_range(99) < late_snoop_pct;
       no_data = !late && fatal_allowed() && data_state != WDAT_INVALID && missing_data_pct != 0 &&
           $urandom_range(99) < missing_data_pct;
-      // Snoop data that never comes may count as a snoop or a write data wait
+      // Snoop data that never comes is a write data wait
       if (late || no_data) begin
-        note_fatal(received, no_data ? 3 : 1);
+        note_fatal(received, no_data ? 2 : 1);
         if (data_state != WDAT_INVALID) begin
           withheld[line] = (withheld.exists(line) && withheld[line]) || data_state == WDAT_DIRTY;
         end
@@ -1100,7 +1116,10 @@ package cghn_cluster_pkg;
       response.bad_sources  = 0;
       if (late) late_q.push_back('{is_srsp: 1'b1, srsp: response.flit, wdat: '0, line: line,
                                    due: cycle + late_delay});
-      else push_srsp(response);
+      else if (answer_lag != 0 || data_lag != 0) begin
+        lag_q.push_back('{is_srsp: 1'b1, srsp: response, wdat: '{default: '0},
+                          due: cycle + answer_lag});
+      end else push_srsp(response);
 
       if (data_state != WDAT_INVALID && !no_data) begin
         for (int beat = 0; beat < BEATS; beat++) begin
@@ -1115,7 +1134,10 @@ package cghn_cluster_pkg;
           beat_item.bad_optional = 1'b0;
           if (late) late_q.push_back('{is_srsp: 1'b0, srsp: '0, wdat: beat_item.flit, line: line,
                                        due: cycle + late_delay});
-          else push_wdat(beat_item);
+          else if (answer_lag != 0 || data_lag != 0) begin
+            lag_q.push_back('{is_srsp: 1'b0, srsp: '{default: '0}, wdat: beat_item,
+                              due: cycle + data_lag});
+          end else push_wdat(beat_item);
         end
       end
     endfunction
@@ -1301,7 +1323,7 @@ package cghn_cluster_pkg;
       case (item.fault)
         FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER, FAULT_NO_CREDIT, FAULT_DUP_ID: begin
           int tag;
-          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h3f,
+          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h43f,
                                longint'(item.line), 1'b1, item.fault.name());
           if (item.fault != FAULT_DUP_ID && txns.exists(txid)) txns[txid].synd_tag = tag;
         end
@@ -1321,8 +1343,8 @@ package cghn_cluster_pkg;
                            longint'(32'(item.flit)), 1'b1, "refused SRSP", 1'b1));
     endfunction
 
-    // Dirty data of a non-owner may be logged as illegal or as bad write
-    // data, and the specification names no identifier for the first
+    // Dirty data of a non-owner is logged once as an illegal request, with
+    // the write-back's transaction ID and line
     function void expect_wdat_synd(wdat_item_t item);
       if (item.bad_sources == 0) return;
       if (item.bad_sources == (1 << SYN_BAD_WDAT)) begin
@@ -1330,9 +1352,21 @@ package cghn_cluster_pkg;
                              longint'(32'(item.flit[$bits(wdat_flit_t)-1:DATA_W])),
                              !item.bad_optional, "refused WDAT", 1'b1));
       end else begin
-        void'(rm.expect_synd(item.bad_sources, -1, id, -1, 0, -1, !item.bad_optional,
+        void'(rm.expect_synd(item.bad_sources, int'(ERR_ILLEGAL), id, item.txid, 'h3f,
+                             longint'(item.line), !item.bad_optional,
                              "dirty data of a non-owner"));
       end
+    endfunction
+
+    // Lagged answer flits join their queues when due
+    function void release_lagged();
+      lag_item_t keep[$];
+      foreach (lag_q[i]) begin
+        if (lag_q[i].due > cycle) keep.push_back(lag_q[i]);
+        else if (lag_q[i].is_srsp) push_srsp(lag_q[i].srsp);
+        else push_wdat(lag_q[i].wdat);
+      end
+      lag_q = keep;
     endfunction
 
     // Late answers go out when due, after the fence, with or without credit
@@ -1399,6 +1433,12 @@ package cghn_cluster_pkg;
         if (wdat_q[i].flit.state == WDAT_DIRTY) rm.mark_lost(wdat_q[i].line);
       end
       wdat_q.delete();
+      foreach (lag_q[i]) begin
+        if (!lag_q[i].is_srsp && lag_q[i].wdat.flit.state == WDAT_DIRTY) begin
+          rm.mark_lost(lag_q[i].wdat.line);
+        end
+      end
+      lag_q.delete();
       snoops.delete();
       random_on = 1'b0;
       clear_link();
@@ -1419,11 +1459,20 @@ package cghn_cluster_pkg;
       dirty_sent_line.delete();
       dirty_sent_cycle.delete();
 
-      // The home may count a unique grant that it could not deliver as
-      // given, and then poisons the line
+      // A unique grant poisons its line once decided, delivered or not. A
+      // grant seen at the port was decided, and so was a ReadUnique or
+      // Upgrade whose memory read or snoop was seen. Otherwise whether the
+      // home had decided a request sent earlier is not seen at the ports,
+      // and a request never sent has no grant.
       foreach (txns[i]) begin
         if (txns[i].holds_line && txns[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
-          rm.poison_maybe(txns[i].line);
+          if (txns[i].unique_at_port ||
+              (txns[i].sent != 0 && txns[i].op != REQ_READ_SHARED &&
+               rm.unique_decided(id, txns[i].line, txns[i].sent, cycle))) begin
+            rm.unique_grant_fenced(txns[i].line);
+          end else if (txns[i].sent != 0) begin
+            rm.poison_maybe(txns[i].line);
+          end
         end
       end
 
@@ -1576,6 +1625,9 @@ package cghn_cluster_pkg;
         RSP_COMP: begin
           if (counts_served(txn)) begin
             txn.home_done = 1'b1;
+            if (txn.op == REQ_UPGRADE && flit.grant inside {GRANT_UC, GRANT_UD}) begin
+              txn.unique_at_port = 1'b1;
+            end
             rm.home_comp(id, txn.op, txn.line, txn.issued, txn.sent, flit.grant);
           end
         end
@@ -1587,6 +1639,7 @@ package cghn_cluster_pkg;
     endfunction
 
     function void home_dat(cghn_txn txn, dat_flit_t flit);
+      if (txn != null && flit.grant inside {GRANT_UC, GRANT_UD}) txn.unique_at_port = 1'b1;
       if (txn == null || flit.beat != 1'b1 || !counts_served(txn)) return;
       if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
       txn.home_done = 1'b1;
@@ -1765,6 +1818,7 @@ package cghn_cluster_pkg;
         void'(snoops.pop_front());
       end
 
+      release_lagged();
       if (link == LINK_ON) random_op();
       if (link == LINK_DRAIN) drain();
       if (link inside {LINK_ON, LINK_DRAIN, LINK_LEAVING}) begin
