@@ -1613,6 +1613,13 @@ package cghn_cluster_pkg;
       return txns[int'(txn_id)];
     endfunction
 
+    // Only a write grant and the Comp of an Upgrade leave a message owed to
+    // the home. The Comp of an Evict or a maintenance request ends it all.
+    function bit rsp_owes(cghn_txn txn, rsp_flit_t flit);
+      if (txn == null) return 1'b0;
+      return flit.op == RSP_WR_GRANT || (flit.op == RSP_COMP && txn.op == REQ_UPGRADE);
+    endfunction
+
     function bit counts_served(cghn_txn txn);
       return txn.expect_err == ERR_NONE || (txn.expect_err == ERR_ILLEGAL && txn.crossed);
     endfunction
@@ -1674,7 +1681,7 @@ package cghn_cluster_pkg;
         if (!silent) begin
           take_rsp(in_rsp_flit);
           rsp_owed++;
-        end else if (owed_since < 0 && in_rsp_flit.op != RSP_ERROR) begin
+        end else if (owed_since < 0 && rsp_owes(txn, in_rsp_flit)) begin
           owed_since = cycle;
         end
         home_rsp(txn, in_rsp_flit);
