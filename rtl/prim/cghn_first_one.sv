@@ -17,19 +17,8 @@ module cghn_first_one #(
   // Pick
   // ==========================================================================
 
-  logic [N-1:0] lower_prefix;
-
-  // Set bits at or below each position, as a prefix OR of log depth. An
-  // increment here gave a ripple chain across the wide vectors.
-  always_comb begin
-    lower_prefix = first_vector;
-    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
-      lower_prefix = lower_prefix | (lower_prefix << shift);
-    end
-  end
-
   assign first_found  = first_vector != '0;
-  assign first_onehot = first_vector & ~(lower_prefix << 1);
+  assign first_onehot = first_vector & (~first_vector + N'(1'b1));
 
   // OR of the indices of a one-hot vector, with no priority chain
   always_comb begin
