@@ -35,8 +35,15 @@ module cghn_fence_chk
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
     coh_state_e state;
+    coh_state_e state_q;
 
+    // Previous state kept by hand, for $past on a generate-local signal
+    // takes the first iteration's signal in Verilator
     assign state = fen_reg_coh_state[c];
+
+    always_ff @(posedge clk) begin
+      state_q <= state;
+    end
 
     assert property (@(posedge clk) disable iff (!rst_n)
       state inside {COH_RESET_FENCED, COH_IDLE, COH_JOINED, COH_LEAVING, COH_FENCED})
@@ -56,16 +63,12 @@ module cghn_fence_chk
     ))
     else $error("cghn_fence: cluster %0d coh_ack is not the registered next value", c);
 
-    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && ($past(
-        state
-    ) == COH_LEAVING) |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && (state_q == COH_LEAVING) |-> $past(
         !trk_fen_busy[c]
     ))
     else $error("cghn_fence: cluster %0d left with a transaction or snoop outstanding", c);
 
-    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && ($past(
-        state
-    ) == COH_LEAVING) |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && (state_q == COH_LEAVING) |-> $past(
         !ing_fen_req_pending[c]
     ))
     else $error("cghn_fence: cluster %0d left with a request queued in the ingress", c);
@@ -86,9 +89,7 @@ module cghn_fence_chk
     ))
     else $error("cghn_fence: cluster %0d acked without a request", c);
 
-    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && ($past(
-        state
-    ) == COH_FENCED) |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && (state_q == COH_FENCED) |-> $past(
         reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))
     ))
     else $error("cghn_fence: cluster %0d unfenced without a request", c);
