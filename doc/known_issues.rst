@@ -24,6 +24,25 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
      - ``make synth`` counts 265,293 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them.
+   * - Timing at 333 MHz
+     - ``make synth`` gives a worst setup slack of -18.4 ps at the default
+       build (273,447 cells), on the snoop timeout path from an SRSP flit
+       through the expiring-entry pick to a syndrome slot of the snoop
+       engine. The leave, parked-lookup and ingress fixes of this release
+       first gave -75.9 ps in the snoop port pick arbiter, which a pointer
+       mask of log depth fixed. A lowest-set-bit search of log depth then
+       fixed the syndrome path but moved the worst path to the tracker's
+       update stage at -32.1 ps, so it was not kept. The release before
+       these fixes met timing with +114.4 ps.
+   * - Layout and equivalence on the earlier RTL
+     - ``make pnr`` and ``make gates`` ran on the RTL before the leave,
+       parked-lookup, ingress, fence count and arbiter changes of this
+       release. They were not rerun on the present RTL.
+   * - Leave races at the default build
+     - The ``leave_race_*`` tests run at the min build only. At the default
+       build a run takes about 130,000 cycles and passes the 300 s test limit
+       under load, and the default build is covered by the
+       ``leave_walk_*`` cases with one placement each.
    * - Hold repair cost
      - The layout meets hold only after 93,140 hold buffers, most of
        them on input ports, because the port minimum delays give no credit
@@ -128,10 +147,6 @@ named.
        entry need an update op after it was picked. The requester's fence is
        now held at its pick value in the retire cycle (``fault_fatal``,
        ``fault_mix``).
-   * - Timing at 333 MHz
-     - An admission register between the cluster request FIFOs and the
-       tracker (``make synth``: worst setup slack +114.4 ps, no failing
-       endpoint).
    * - Equivalence of the synthesized netlist
      - The reset synchronizer is synthesized apart and proved alone, and the
        design is proved with it as a box (``make pnr``). The reads past the
@@ -217,3 +232,10 @@ named.
    * - Two clusters fenced in one cycle
      - ``CNT_FENCES`` adds every cluster fenced in a cycle
        (``fence_two_at_once``, ``fault_fatal`` default seed 9).
+   * - Fence checker in Verilator
+     - The checker keeps each cluster's previous state in a register of its
+       own, because Verilator read the first cluster's state for every
+       ``$past`` of the state declared inside the loop over clusters. This
+       made ``fault_mix`` at the max build, seed 10, fail in Verilator, and
+       left the leave and unfence checks of the other clusters unchecked
+       there.
