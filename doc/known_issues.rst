@@ -43,6 +43,15 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        build a run takes about 130,000 cycles and passes the 300 s test limit
        under load, and the default build is covered by the
        ``leave_walk_*`` cases with one placement each.
+   * - Data buffer checker at a fence
+     - ``cghn_dbuf_chk`` holds every port of the data buffer to the rule
+       that a stalled request keeps its valid and payload, with no exception
+       for a fence. When a cluster is fenced while its write beat is stalled,
+       the ingress discards the beat as section 9.4 requires, and the checker
+       fires (``fault_fatal`` at the mid build, seed 3, in Verilator on an
+       earlier RTL). No data is wrong: the entry marks the data lost and
+       poisons the line. The cluster read ports have the same exposure. The
+       senders' checkers carry the rule with the fence exception.
    * - Hold repair cost
      - The layout meets hold only after 93,140 hold buffers, most of
        them on input ports, because the port minimum delays give no credit
