@@ -58,14 +58,35 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        for the clock insertion delay of the neighbours. Crediting it is
        sound only if the SoC's clock tree is balanced with this block, which
        no document states.
+   * - Missing poison after a fence (fault_mix default seed 4)
+     - ``fault_mix`` at the default build, seed 4, fails in the four-state
+       simulator on the present RTL. Cluster 1 got a UC grant for a
+       ReadShared, went silent and was fenced. A ReadShared of the line by
+       cluster 0 about 130 cycles later got memory data without error 8,
+       where section 9.4 treats a line that the fenced cluster owned as
+       poisoned. If cluster 1 had written the line, that data would be
+       stale. On the RTL before the parked-lookup and leave changes the run
+       takes another path and passes, so the change that exposed it is not
+       known. The cause was not found. The run is listed by name and is not
+       in ``top.list``.
    * - Seed sweep
-     - ``make regress`` ran in the four-state simulator on the release RTL
-       at the min build (seeds 1 to 10 of every test, 80 of 80 passed), the
-       default build (seeds 1 to 10, 90 of 90 passed) and the max build
-       (seeds 3 to 10, 71 of 72 passed, ``fault_mix`` seed 10 below). Seeds
-       1 and 2 at the max build and seeds 1 to 10 at the mid build passed
-       on the design before the leave fix and the array-read guards. The
-       sweep was not run in Verilator.
+     - ``make regress`` in the four-state simulator on the present RTL
+       passed 80 of 80 runs at the min build and 89 of 90 at the mid build
+       (seeds 1 to 10 of every test, the one listed run at mid passes too),
+       89 of 90 at the default build (``fault_mix`` seed 4 above), and 13 of
+       18 at the max build (seeds 1 and 2), where ``throughput`` seed 2,
+       ``fault_mix`` and ``hang_one_set_owned`` were not run. The run used
+       the lowest-set-bit search of log depth, which a proof showed equal to
+       the present one. On the RTL before the parked-lookup and leave
+       changes, mid seeds 1 to 10 and max seeds 1 and 2 passed (108 of
+       108), and max seeds 3 to 10 passed on the release RTL before the
+       ingress change. In Verilator the sweep passed 257 of 260 runs at
+       the min, default and mid builds on the RTL before the ingress,
+       parked-lookup and leave changes. ``fault_fatal`` default seed 9 (two
+       fences in one cycle, fixed) and mid seed 2 (the cluster model's
+       owed time, fixed) now pass, and mid seed 3 is the data buffer checker
+       row above. Verilator was not rerun on the present RTL, and the max
+       build was not swept in Verilator.
    * - Presence check and scrub moves
      - ``lost_readout`` at the default build, seed 1, failed in Verilator
        because the presence check ran four cycles before the SnpCleanInvalid
