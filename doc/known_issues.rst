@@ -71,11 +71,11 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        in ``top.list``.
    * - Seed sweep
      - ``make regress`` in the four-state simulator on the present RTL
-       passed 80 of 80 runs at the min build and 89 of 90 at the mid build
-       (seeds 1 to 10 of every test, the one listed run at mid passes too),
-       89 of 90 at the default build (``fault_mix`` seed 4 above), and 13 of
-       18 at the max build (seeds 1 and 2), where ``throughput`` seed 2,
-       ``fault_mix`` and ``hang_one_set_owned`` were not run. The run used
+       passed 80 of 80 runs at the min build, 90 of 90 at the mid build and
+       89 of 90 at the default build (seeds 1 to 10 of every test,
+       ``fault_mix`` seed 4 above), and 13 of 13 at the max build (seeds 1
+       and 2), where ``throughput`` seed 2, ``fault_mix`` and
+       ``hang_one_set_owned`` were not run. The run used
        the lowest-set-bit search of log depth, which a proof showed equal to
        the present one. On the RTL before the parked-lookup and leave
        changes, mid seeds 1 to 10 and max seeds 1 and 2 passed (108 of

@@ -113,47 +113,50 @@ listed as a known failure.
 This release adds the lost-line table, per-target snoops, the two-cycle
 retirement, the snoop filter's decision register, the admission register
 ahead of the tracker, the DAT output stage that holds a beat for a missing
-credit, and the reset synchronizer. It closes the victim hang, two losses of
-poison at a fence, the loss of a write-back queued at a leave and the
-timing of the admission path. Each figure below names the make target that
-measured it. `make measure`, `make synth`, `make pnr` and `make gates` ran
-on the release RTL (seed 1 for the simulations). `doc/known_issues.rst`
-lists every miss and open weakness.
+credit, the REQ input buffers that hold a cluster while its error queue is
+full, and the reset synchronizer. It closes the victim hang, two losses of
+poison at a fence, the loss of a write-back queued at a leave, a leave that
+ended with snoop data or a scrub query owed, the delay of other clusters'
+snoops by a cluster that keeps its SNP credits back, and dropped error
+responses. Each figure below names the make target that measured it, on
+the present RTL unless the row says otherwise (seed 1 for the
+simulations). `doc/known_issues.rst` lists every miss and open weakness,
+among them one run of the seed sweep that reads a fenced owner's line
+without error 8.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Miss latency, REQ to `arvalid` | 6 cycles | 5 cycles | `make measure` (`miss_latency`) |
 | Data path throughput, six clusters, 40-cycle memory | 0.425 lines per cycle | 0.582 lines per cycle | `make measure` (`throughput`) |
-| Stale presence bits, 2,048-line caches, 30% silent drops, probe every 16 cycles | under 10% | 8.22% | `make measure` (`stale_bits`) |
+| Stale presence bits, 2,048-line caches, 30% silent drops, probe every 16 cycles | under 10% | 8.50% | `make measure` (`stale_bits`) |
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
-| Healthy snoop wait beside a cluster short of SNP credits | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
-| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +114.4 ps | `make synth` |
-| Cells at the default build | | 265,293 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 776.7 ps and 1,313.4 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 71.4 ps and 16.3 ps | `make pnr` |
-| Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
-| Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
-| Synthesized netlist equal to RTL | proved | proved | `make pnr` |
-| Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
-| Mutants killed | every row | 38 of 39 (m32 survives) | `make mutants`, CI rows by `make mutants-ci` |
-| Line and branch coverage | 90% | 99.4% and 97.7% | `make coverage-report` (run by `make ci`) |
-| Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report` (run by `make ci`) |
+| Healthy snoop wait beside a cluster short of SNP credits, idle block | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
+| Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
+| Worst setup slack at 333 MHz, slow corner | 0 ps or more | -18.4 ps (missed) | `make synth` |
+| Cells at the default build | | 273,447 | `make synth` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner, earlier RTL | 0 ps or more | 776.7 ps and 1,313.4 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner, earlier RTL | 0 ps or more | 71.4 ps and 16.3 ps | `make pnr` |
+| Layout, earlier RTL: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
+| Routed netlist equal to synthesized netlist, earlier RTL | proved | proved | `make pnr` |
+| Synthesized netlist equal to RTL, earlier RTL | proved | proved | `make pnr` |
+| Netlist from unknown state, earlier RTL: control outputs known after reset, one test | pass | pass | `make gates` |
+| Mutants killed | every row | CI_MUTANTS | `make mutants-ci` (run by `make ci`) |
+| Line and branch coverage | 90% | CI_COVERAGE | `make coverage-report` (run by `make ci`) |
+| Cover points hit | 50 of 50 | CI_COVER | `make coverage-report` (run by `make ci`) |
 
-The proof of the synthesized netlist takes the reset synchronizer apart:
-it is proved alone, and the design is proved with it and the RAM macros as
-boxes compared at their pins. The layout meets hold after 93,140 hold
-buffers (see the known issues).
+The layout, the equivalence proofs and the netlist test ran on the RTL
+before the leave, parked-lookup, ingress, fence count and arbiter changes
+of this release and were not rerun. The proof of the synthesized netlist
+takes the reset synchronizer apart: it is proved alone, and the design is
+proved with it and the RAM macros as boxes compared at their pins. The
+layout meets hold after 93,140 hold buffers (see the known issues).
 
-`make regress` ran in the four-state simulator on the release RTL: 80 of
-80 runs at the min build and 90 of 90 at the default build (seeds 1 to 10 of
-every test), and 71 of 72 at the max build (seeds 3 to 10). The failing run,
-`fault_mix` seed 10 at the max build, is a fault of the reference model and
-is listed. The mid build (seeds 1 to 10) and seeds 1 and 2 at the max build
-passed on the design before the last tracker change. No sweep ran in
-Verilator.
+`make regress` ran in the four-state simulator on the present RTL: 80 of 80
+runs at the min build, 89 of 90 at the default build and 90 of 90 at the
+mid build (seeds 1 to 10 of every test), and 13 of 13 at the max build
+(seeds 1 and 2; five of the 18 runs were not run). The default failure,
+`fault_mix` seed 4, is listed. In Verilator the sweep
+passed 257 of 260 runs at the min, default and mid builds on an earlier
+RTL. `doc/known_issues.rst` gives the details.
 
-The last `make ci` on a clean clone took 41 minutes, against the half-hour
-aim. The Verilator builds of the four top-level models and their runs at the
-max build take most of it, and seven runs at the max build pass in the
-four-state simulator but run past the 300 s limit in Verilator
-(`doc/known_issues.rst`).
+CI_TIME
