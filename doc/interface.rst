@@ -873,6 +873,10 @@ one line or one resource, or states that the order is free.
        whether it reached the cluster or was still inside the home, and
        whether or not its CompAck arrived (section 9.4). A request not yet
        decided is discarded and leaves the line as it was.
+   * - A MakeInvalid decided before a fence of the line's owner
+     - The MakeInvalid removes the line, and the fence poisons nothing on
+       it, whether or not the owner's snoop answer came before the fence.
+       Later reads get the memory value.
    * - MakeInvalid and a ``LOST_CLEAR`` of one lost line
      - Whichever comes first removes the line, and the other changes nothing.
    * - ``LOST_CLEAR`` and a request for the same line

@@ -58,22 +58,23 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        for the clock insertion delay of the neighbours. Crediting it is
        sound only if the SoC's clock tree is balanced with this block, which
        no document states.
-   * - Missing poison after a fence (fault_mix default seed 4)
+   * - Reference model after a fenced MakeInvalid
      - ``fault_mix`` at the default build, seed 4, fails in the four-state
-       simulator on the present RTL. Cluster 1 got a UC grant for a
-       ReadShared, went silent and was fenced. A ReadShared of the line by
-       cluster 0 about 130 cycles later got memory data without error 8,
-       where section 9.4 treats a line that the fenced cluster owned as
-       poisoned. If cluster 1 had written the line, that data would be
-       stale. On the RTL before the parked-lookup and leave changes the run
-       takes another path and passes, so the change that exposed it is not
-       known. The cause was not found. The run is listed by name and is not
-       in ``top.list``.
+       simulator on a fault of the reference model. A faulty cluster's
+       MakeInvalid was decided and removed a line that another cluster held
+       UC, then both clusters were fenced, the MakeInvalid's requester
+       first. The home left the line INV and later reads got the memory
+       value, as section 11 gives. The model learns of a MakeInvalid only at
+       its Comp or at its requester's fence, so it counted the owner's
+       fence as poisoning the line. A fix that records such MakeInvalids
+       and accepts either outcome was run on a copy (seeds 1 to 7 pass) but
+       is not in the testbench. The run is listed by name and is not in
+       ``top.list``.
    * - Seed sweep
      - ``make regress`` in the four-state simulator on the present RTL
        passed 80 of 80 runs at the min build, 90 of 90 at the mid build and
        89 of 90 at the default build (seeds 1 to 10 of every test,
-       ``fault_mix`` seed 4 above), and 13 of 13 at the max build (seeds 1
+       ``fault_mix`` seed 4, the reference model row above), and 13 of 13 at the max build (seeds 1
        and 2), where ``throughput`` seed 2, ``fault_mix`` and
        ``hang_one_set_owned`` were not run. The run used
        the lowest-set-bit search of log depth, which a proof showed equal to

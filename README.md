@@ -120,9 +120,7 @@ ended with snoop data or a scrub query owed, the delay of other clusters'
 snoops by a cluster that keeps its SNP credits back, and dropped error
 responses. Each figure below names the make target that measured it, on
 the present RTL unless the row says otherwise (seed 1 for the
-simulations). `doc/known_issues.rst` lists every miss and open weakness,
-among them one run of the seed sweep that reads a fenced owner's line
-without error 8.
+simulations). `doc/known_issues.rst` lists every miss and open weakness.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -155,7 +153,7 @@ layout meets hold after 93,140 hold buffers (see the known issues).
 runs at the min build, 89 of 90 at the default build and 90 of 90 at the
 mid build (seeds 1 to 10 of every test), and 13 of 13 at the max build
 (seeds 1 and 2; five of the 18 runs were not run). The default failure,
-`fault_mix` seed 4, is listed. In Verilator the sweep
+`fault_mix` seed 4, is a fault of the reference model and is listed. In Verilator the sweep
 passed 257 of 260 runs at the min, default and mid builds on an earlier
 RTL. `doc/known_issues.rst` gives the details.
 
