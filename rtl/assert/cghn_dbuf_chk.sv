@@ -92,13 +92,27 @@ module cghn_dbuf_chk
       read_q  <= read;
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-      write_stalled_q |-> wr_valid[p] && (write == write_q))
-    else $error("cghn_dbuf: write %0d dropped or changed while stalled", p);
+    // A cluster port drops a stalled request when its cluster is fenced, as
+    // the fence discards the cluster's flits. The senders' checkers hold the
+    // cluster ports to the rule with that exception, so only the memory port
+    // is held to it here.
+    if (p == PORTS - 1) begin : g_hold
+      assert property (@(posedge clk) disable iff (!rst_n)
+        write_stalled_q |-> wr_valid[p] && (write == write_q))
+      else $error("cghn_dbuf: write %0d dropped or changed while stalled", p);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-      read_stalled_q |-> rd_valid[p] && (read == read_q))
-    else $error("cghn_dbuf: read %0d dropped or changed while stalled", p);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        read_stalled_q |-> rd_valid[p] && (read == read_q))
+      else $error("cghn_dbuf: read %0d dropped or changed while stalled", p);
+    end else begin : g_cluster_hold
+      assert property (@(posedge clk) disable iff (!rst_n)
+        write_stalled_q && wr_valid[p] |-> write == write_q)
+      else $error("cghn_dbuf: write %0d changed while stalled", p);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+        read_stalled_q && rd_valid[p] |-> read == read_q)
+      else $error("cghn_dbuf: read %0d changed while stalled", p);
+    end
 
     assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> !$isunknown(
         {write.trk_idx, write.beat}
