@@ -254,15 +254,21 @@ VL_UNIT_SEED     := 1
 # -O1, because unoptimised the largest build runs past the test limit. -O1
 # runs the model as fast as -Os and compiles in less time. The run-once code
 # (initial values and coverage set-up) is half of the C++ and stays
-# unoptimised to keep the build short.
+# unoptimised to keep the build short, and so does any file past VL_BIG_CPP:
+# the test sequences of the top-level testbench form one coroutine of 8 to
+# 10 MB, which takes the compiler over 20 minutes at -O1 and runs rarely.
+# Files are compiled one by one so that the size test sees each of them, and
+# such a file cannot take the optimised header image.
 VL_OPT_FAST      ?= -O1
 VL_OPT_SLOW      ?= -O0
 VL_OPT_GLOBAL    ?= -O1
+VL_BIG_CPP       ?= 4M
 VL_TEST_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps \
                     -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VL_BUILD_JOBS) \
-                    -MAKEFLAGS 'OPT_FAST=$(VL_OPT_FAST) OPT_SLOW=$(VL_OPT_SLOW) \
-                    OPT_GLOBAL=$(VL_OPT_GLOBAL)'
+                    --output-groups 0 \
+                    -MAKEFLAGS "OPT_FAST='\$$(if \$$(shell find \$$< -size +$(VL_BIG_CPP)),$(VL_OPT_SLOW),$(VL_OPT_FAST))' \
+                    VK_PCH_I_FAST= OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT_GLOBAL)"
 
 vl_run_flags      = +verilator+seed+$1 +verilator+rand+reset+2 \
                     +verilator+coverage+file+$(VL_DIR)/coverage/$2.dat
