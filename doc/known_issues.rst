@@ -100,7 +100,9 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        ``coh_ack`` falls by repeating up to 16 rounds, so a timing change
        elsewhere can leave a channel unreached, and it counts stopped flits
        from internal signals of the snoop ports and data queues, because no
-       port shows a flit that did not leave.
+       port shows a flit that did not leave. On the present RTL the min build
+       run in Verilator reaches no such cycle on one channel and fails, and
+       it is listed. It passes in the four-state simulator.
    * - Fence windows without a directed case
      - No directed case places a fence between a CompAck and the retirement
        of its entry, or fails the memory write of a fenced requester's
