@@ -127,11 +127,12 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        entries are stale by construction. It measures about 40% and is
        carried as a known failure. The target is measured by ``stale_bits``.
    * - CI time
-     - The last run of ``make ci`` on a clean clone took 41 minutes on the
-       8-core machine with nothing else running, against the half-hour aim.
-       Most of it is the Verilator builds of the four top-level models
-       (about ten CPU-minutes of Verilator and as much of C++ each) and
-       their runs at the max build, which wait for the 300 s limit.
+     - The last full run of ``make ci`` on a clean clone took 40 minutes on
+       the 8-core machine, against the half-hour aim. Its max-build
+       Verilator model ran past the 2,400 s build limit, so its 33 runs
+       could not run. The models are now compiled file by file with the
+       test-sequence file unoptimised, and the max model builds in 568 s,
+       but a full ``make ci`` was not rerun after that change.
    * - Makefile size
      - The Makefile has 811 lines. The checks for missing files and the model
        build recipes are folded, and ``make ci`` runs every check in one

@@ -138,9 +138,9 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Routed netlist equal to synthesized netlist, earlier RTL | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL, earlier RTL | proved | proved | `make pnr` |
 | Netlist from unknown state, earlier RTL: control outputs known after reset, one test | pass | pass | `make gates` |
-| Mutants killed | every row | CI_MUTANTS | `make mutants-ci` (run by `make ci`) |
-| Line and branch coverage | 90% | CI_COVERAGE | `make coverage-report` (run by `make ci`) |
-| Cover points hit | 50 of 50 | CI_COVER | `make coverage-report` (run by `make ci`) |
+| Mutants killed | every row | 38 of 38 | `make mutants-ci` (run by `make ci`) |
+| Line and branch coverage, without the max build's Verilator runs | 90% | 99.3% and 97.3% | `make coverage-report` (run by `make ci`) |
+| Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report` (run by `make ci`) |
 
 The layout, the equivalence proofs and the netlist test ran on the RTL
 before the leave, parked-lookup, ingress, fence count and arbiter changes
@@ -157,4 +157,12 @@ mid build (seeds 1 to 10 of every test), and 13 of 13 at the max build
 passed 257 of 260 runs at the min, default and mid builds on an earlier
 RTL. `doc/known_issues.rst` gives the details.
 
-CI_TIME
+The last full `make ci` on a clean clone took 40 minutes, against the
+half-hour aim. In it the max build's Verilator model ran past the 2,400 s
+build limit, because the test sequences, now a coroutine of 8 to 10 MB,
+were compiled at `-O1` together with the design, so the coverage figures
+above lack the max build's Verilator runs. Since then every C++ file of a
+model is compiled on its own and files past 4 MB stay unoptimised: the max
+model builds in 568 s, and its eight longest runs pass in Verilator in 48
+to 61 s each (`make test`). A full `make ci` was not rerun after that
+change.
