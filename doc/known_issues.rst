@@ -21,7 +21,7 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
    * - Item
      - Reason
    * - Cell count
-     - ``make synth`` counts 265,293 cells at the default build against the
+     - ``make synth`` counts 273,447 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them.
    * - Timing at 333 MHz
@@ -103,10 +103,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        port shows a flit that did not leave. On the present RTL the min build
        run in Verilator reaches no such cycle on one channel and fails, and
        it is listed. It passes in the four-state simulator.
-   * - Fence windows without a directed case
-     - No directed case places a fence between a CompAck and the retirement
-       of its entry, or fails the memory write of a fenced requester's
-       collected dirty data. Only the random fault tests can reach them.
    * - Fenced requests without a grant at the port
      - Sections 9.1, 9.3, 9.4 and 13.1 state one outcome for each fault, and
        the fault tests accept only it. For a fenced requester's request that
@@ -127,12 +123,11 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        entries are stale by construction. It measures about 40% and is
        carried as a known failure. The target is measured by ``stale_bits``.
    * - CI time
-     - The last full run of ``make ci`` on a clean clone took 40 minutes on
-       the 8-core machine, against the half-hour aim. Its max-build
-       Verilator model ran past the 2,400 s build limit, so its 33 runs
-       could not run. The models are now compiled file by file with the
-       test-sequence file unoptimised, and the max model builds in 568 s,
-       but a full ``make ci`` was not rerun after that change.
+     - The CI run of the release (``make ci`` on a clean clone) took 26
+       minutes on the 8-core machine, after the Verilator models were
+       compiled file by file with the test-sequence file unoptimised. The
+       run before that change took 40 minutes, and its max-build Verilator
+       model ran past the 2,400 s build limit.
    * - Makefile size
      - The Makefile has 811 lines. The checks for missing files and the model
        build recipes are folded, and ``make ci`` runs every check in one
@@ -273,3 +268,8 @@ named.
        made ``fault_mix`` at the max build, seed 10, fail in Verilator, and
        left the leave and unfence checks of the other clusters unchecked
        there.
+   * - Fence windows without a directed case
+     - A fence between a CompAck and the retirement of its entry
+       (``fence_ack_window_unique``, ``fence_ack_window_shared``,
+       ``fence_ack_window_shared_uc``) and a failed memory write of a fenced
+       requester's collected dirty data (``fence_collected_write_error``).
