@@ -122,12 +122,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
      - ``stale_bits_stress`` caches 384 lines in 16,384 entries, so most
        entries are stale by construction. It measures about 40% and is
        carried as a known failure. The target is measured by ``stale_bits``.
-   * - CI time
-     - The CI run of the release (``make ci`` on a clean clone) took 26
-       minutes on the 8-core machine, after the Verilator models were
-       compiled file by file with the test-sequence file unoptimised. The
-       run before that change took 40 minutes, and its max-build Verilator
-       model ran past the 2,400 s build limit.
    * - Makefile size
      - The Makefile has 811 lines. The checks for missing files and the model
        build recipes are folded, and ``make ci`` runs every check in one
@@ -273,3 +267,8 @@ named.
        (``fence_ack_window_unique``, ``fence_ack_window_shared``,
        ``fence_ack_window_shared_uc``) and a failed memory write of a fenced
        requester's collected dirty data (``fence_collected_write_error``).
+   * - CI time past the half-hour aim
+     - The Verilator models are compiled file by file with the
+       test-sequence file unoptimised. ``make ci`` on a clean clone of the
+       release took 26 minutes on the 8-core machine, where it had taken 40
+       minutes with the max-build model past the 2,400 s build limit.
