@@ -119,7 +119,16 @@ fault_program='
     exit 0;
   }
   for my $file (@ARGV) {
+    # A moved line is found again by its text, so a text that the file holds
+    # twice is never drawn.
+    my %copies;
     open(my $in, "<", $file) or die "cannot read $file\n";
+    while (my $text = <$in>) {
+      $text =~ s/^\s+|\s+$//g;
+      $copies{$text}++;
+    }
+    close($in);
+    open($in, "<", $file) or die "cannot read $file\n";
     my ($in_comment, $in_always, $depth, $opened, $reset_depth) = (0, 0, 0, 0, -1);
     while (my $text = <$in>) {
       chomp $text;
@@ -154,6 +163,7 @@ fault_program='
       my ($is_control, @ops) = fits($code, $always_line);
       next unless @ops;
       (my $trimmed = $text) =~ s/^\s+|\s+$//g;
+      next if $copies{$trimmed} > 1;
       print join("\t", $file, $., $is_control, $trimmed, join(",", @ops)), "\n";
     }
     close($in);
@@ -163,6 +173,25 @@ fault_program='
 # Each candidate is printed as file, line, control (1 or 0), text and the
 # operators that fit it.
 perl -e "$fault_program" scan "${sources[@]}" > "$work/candidates"
+
+# A draw over one change keeps only the lines that git blame gives to the
+# commits of MUTANT_CHANGES, a list of revision ranges such as ABC^!.
+if [ -n "${MUTANT_CHANGES:-}" ]; then
+  read -r -a ranges <<< "$MUTANT_CHANGES"
+  for range in "${ranges[@]}"; do
+    git rev-list "$range" || { echo "mutants_draw: bad range $range" >&2; exit 1; }
+  done > "$work/commits"
+  for file in "${sources[@]}"; do
+    git blame --porcelain -- "$file" | awk -v file="$file" '
+      NR == FNR { wanted[$1] = 1; next }
+      length($1) == 40 && $1 ~ /^[0-9a-f]+$/ && ($1 in wanted) { print file "\t" $3 }' \
+      "$work/commits" -
+  done > "$work/changed"
+  awk -F'\t' 'NR == FNR { changed[$1 "\t" $2] = 1; next }
+              ($1 "\t" $2) in changed' "$work/changed" "$work/candidates" \
+    > "$work/candidates.changed"
+  mv "$work/candidates.changed" "$work/candidates"
+fi
 
 # Lines already in the table are not drawn again.
 awk -F'\t' 'NR == FNR { if ($1 !~ /^(#|id$)/) seen[$2 "\t" $3] = 1; next }
