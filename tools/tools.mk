@@ -57,12 +57,15 @@ SYN_RUN = $(TOOLS_DIR)/synth.sh $1
 # Layout
 # ============================================================================
 
+# Threads of the flow's own steps
+PNR_THREADS ?= $(shell nproc)
+
 # The stock flow of OpenROAD-flow-scripts, with the router in OpenROAD's place
 # $(call PNR_FLOW,work folder,variables and targets)
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) \
            -f $(FLOW_HOME)/Makefile WORK_HOME=$1 \
            OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
-           NUM_CORES=$(shell nproc) $2
+           NUM_CORES=$(PNR_THREADS) $2
 
 # ============================================================================
 # Equivalence
