@@ -618,11 +618,14 @@ PNR_RESULTS  := $(PNR_WORK)/results/asap7/cghn/base
 PNR_REPORTS  := $(PNR_WORK)/reports/asap7/cghn/base
 PNR_LEC      := $(PNR_DIR)/lec
 
+# The machine is shared, so synthesis and the router run on two threads.
+PNR_THREADS  := 2
+
 # The reset synchronizer drives every clear, so it is synthesized apart and
 # proved alone, and the proof of the design takes it as a box.
 PNR_SETTINGS  = top=$(TOP) flist=$(PNR_LIST) sdc=syn/cghn.sdc \
                 out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages apart=cghn_rst_sync \
-                threads=$(shell nproc) 'libs=$(SYNTH_LIBS)' \
+                threads=$(PNR_THREADS) 'libs=$(SYNTH_LIBS)' \
                 'dont_use=$(SYNTH_DONT_USE)' 'blackboxes=$(MACROS)' \
                 'sources=$(MACRO_STUBS)'
 
