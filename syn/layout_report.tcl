@@ -53,6 +53,19 @@ if {[file exists $drc_file]} {
 }
 
 # ----------------------------------------------------------------------------
+# Hold buffers
+# ----------------------------------------------------------------------------
+
+# Hold repair names each buffer it adds holdN. The count is given, not judged.
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $summary [format "%-22s %12s" "hold buffers" $hold_buffers]
+
+# ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 
