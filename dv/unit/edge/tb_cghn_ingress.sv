@@ -75,6 +75,7 @@ module tb_cghn_ingress;
   cl_vec_t    dbuf_ing_wr_ready;
   cl_vec_t    ing_trk_wdat_valid;
   wdat_msg_t  ing_trk_wdat               [N_CLUSTERS];
+  cl_vec_t    ing_fen_req_pending;
   logic       ing_fen_synd_valid;
   synd_t      ing_fen_synd;
   logic       fen_ing_synd_ready;
@@ -94,6 +95,7 @@ module tb_cghn_ingress;
       .hn_cl_wdat_credit          (hn_cl_wdat_credit),
       .fen_all_active             (fen_all_active),
       .fen_all_join               (fen_all_join),
+      .ing_fen_req_pending        (ing_fen_req_pending),
       .ing_trk_req_valid          (ing_trk_req_valid),
       .ing_trk_req                (ing_trk_req),
       .trk_ing_req_ready          (trk_ing_req_ready),
@@ -152,6 +154,13 @@ module tb_cghn_ingress;
   wdat_event_t wdat_log       [         $];
   logic        free_after_pop;
 
+  // Requests of each cluster inside the ingress, counted from the flit to
+  // the tracker's handshake. Only requests sent with a credit and good
+  // parity are counted, and only while pending_watch is set.
+  logic        pending_watch;
+  int          pending_inside [N_CLUSTERS];
+  int          pending_checks;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
@@ -198,6 +207,32 @@ module tb_cghn_ingress;
       end
       if (ing_fen_synd_valid && fen_ing_synd_ready) begin
         synd_log.push_back(ing_fen_synd);
+      end
+    end
+  end
+
+  // A leave waits for every request that the cluster sent, those still in
+  // the ingress included, so the cluster shows a request pending in every
+  // cycle in which one of its requests is inside.
+  always @(posedge clk) begin
+    if (rst_n && pending_watch) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (pending_inside[c] > 0) begin
+          pending_checks++;
+          if (!ing_fen_req_pending[c]) begin
+            fail($sformatf(
+                 "request pending: cluster %0d shows none with %0d requests inside",
+                 c,
+                 pending_inside[c]
+                 ));
+          end
+        end
+        if (cl_hn_req_valid[c] && fen_all_active[c] && (^cl_hn_req_flit[c]) == 1'b0) begin
+          pending_inside[c]++;
+        end
+        if (ing_trk_req_valid[c] && trk_ing_req_ready[c]) begin
+          pending_inside[c]--;
+        end
       end
     end
   end
@@ -736,6 +771,68 @@ module tb_cghn_ingress;
     rsp_ing_dat_free_valid[0] = 1'b0;
   endtask
 
+  // Requests inside the ingress keep the cluster pending: one passed on in
+  // its capture cycle, two held back by the tracker, and one held in the
+  // input buffer behind a full error queue.
+  task automatic test_req_pending();
+    int c;
+    c = 0;
+    free_after_pop = 1'b1;
+    for (int i = 0; i < N_CLUSTERS; i++) begin
+      pending_inside[i] = 0;
+    end
+    pending_checks = 0;
+    pending_watch  = 1'b1;
+
+    // Passed on at once
+    send_req(c, REQ_READ_SHARED, 6'd1, good_addr(32'h700));
+    settle();
+
+    // Held by the tracker
+    trk_ing_req_ready[c] = 1'b0;
+    send_req(c, REQ_READ_SHARED, 6'd2, good_addr(32'h701));
+    send_req(c, REQ_READ_SHARED, 6'd3, good_addr(32'h702));
+    settle();
+    trk_ing_req_ready[c] = 1'b1;
+    settle();
+    if (req_log.size() != 3) begin
+      fail($sformatf("request pending: %0d of 3 requests at the tracker", req_log.size()));
+    end
+    req_log.delete();
+
+    // Held in the input buffer
+    rsp_ing_err_ready[c] = 1'b0;
+    fill_error_queue(c, 8);
+    send_req(c, REQ_READ_SHARED, 6'd4, good_addr(32'h703));
+    settle();
+    if (req_log.size() != 0) begin
+      fail("request pending: request passed a full error queue");
+    end
+    rsp_ing_err_ready[c] = 1'b1;
+    settle();
+    if (req_log.size() != 1 || req_log[0].req.txn_id != 6'd4) begin
+      fail("request pending: held request not admitted");
+    end
+    req_log.delete();
+    for (int i = 0; i < ERR_QUEUE_DEPTH; i++) begin
+      if (err_log.size() == 0 || err_log[0].txn_id != txid_t'(8 + i)) begin
+        fail("request pending: queued response lost");
+      end
+      if (err_log.size() != 0) void'(err_log.pop_front());
+    end
+
+    pending_watch = 1'b0;
+    if (pending_checks == 0) begin
+      fail("request pending: no cycle checked");
+    end
+    if (pending_inside[c] != 0 || ing_fen_req_pending[c]) begin
+      fail($sformatf("request pending: still pending with %0d requests inside", pending_inside[c]));
+    end
+    free_after_pop = 1'b0;
+    expect_quiet("request pending");
+    expect_credits_back(c, "request pending");
+  endtask
+
   // Random requests on two clusters with a random tracker stall. The
   // cluster model keeps to its credits and to free IDs.
   task automatic test_random();
@@ -828,6 +925,7 @@ module tb_cghn_ingress;
     void'($urandom(SEED));
     errors                    = 0;
     free_after_pop            = 1'b0;
+    pending_watch             = 1'b0;
     cl_hn_req_valid           = '0;
     cl_hn_srsp_valid          = '0;
     cl_hn_wdat_valid          = '0;
@@ -864,6 +962,7 @@ module tb_cghn_ingress;
     test_wdat();
     test_leave_and_rejoin();
     test_random();
+    test_req_pending();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_ingress: %0d errors", errors);
