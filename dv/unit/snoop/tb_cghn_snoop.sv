@@ -287,6 +287,47 @@ module tb_cghn_snoop;
     end
   end
 
+  // A leave waits for every snoop sent to the cluster, scrub queries
+  // included, so the engine reports the cluster busy from each snoop flit
+  // until the answer arrives. A cluster that times out, is fenced or is out
+  // of coherency is not checked again before its next join.
+  typedef bit [TRK_W+WAY_W-1:0] snoop_key_t;
+
+  bit      snoops_open     [N_CLUSTERS][snoop_key_t];
+  cl_vec_t busy_unchecked;
+  int      busy_checks = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_unchecked = '1;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        snoops_open[c].delete();
+      end
+    end else begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (!fen_all_active[c] || fen_all_fenced[c] || snp_fen_timeout[c]) begin
+          busy_unchecked[c] = 1'b1;
+          snoops_open[c].delete();
+        end else if (fen_all_join[c]) begin
+          busy_unchecked[c] = 1'b0;
+        end
+        if (!busy_unchecked[c] && snoops_open[c].size() != 0) begin
+          busy_checks++;
+          if (!snp_fen_busy[c]) begin
+            fail($sformatf(
+                 "cluster %0d not busy with %0d snoops unanswered", c, snoops_open[c].size()));
+          end
+        end
+        if (ing_snp_srsp_valid[c]) begin
+          snoops_open[c].delete({ing_snp_srsp[c].trk_idx, ing_snp_srsp[c].way});
+        end
+        if (hn_cl_snp_valid[c] && !busy_unchecked[c]) begin
+          snoops_open[c][{hn_cl_snp_flit[c].trk_idx, hn_cl_snp_flit[c].way}] = 1'b1;
+        end
+      end
+    end
+  end
+
   // The wait of every snoop, from the request handshake at the engine to its
   // flit, is checked against WAIT_BASE plus the flits sent to the same
   // cluster and the cycles it had no credit in between.
@@ -1554,6 +1595,10 @@ module tb_cghn_snoop;
     end
     $display("SNOOP_WAIT %0d snoops checked, least slack to the bound %0d cycles", waits_checked,
              worst_slack);
+    if (busy_checks == 0) begin
+      fail("no busy report was checked");
+    end
+    $display("SNOOP_BUSY %0d cluster cycles checked with a snoop unanswered", busy_checks);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_snoop: %0d errors", errors);
     end
