@@ -1,6 +1,7 @@
 rtl/cghn_pkg.sv
 rtl/prim/cghn_fifo.sv
 rtl/prim/cghn_first_one.sv
+rtl/prim/cghn_first_one_prefix.sv
 rtl/prim/cghn_rst_sync.sv
 rtl/prim/cghn_rr_arb.sv
 rtl/prim/cghn_credit.sv

@@ -1,5 +1,6 @@
 rtl/prim/cghn_fifo.sv
 rtl/prim/cghn_first_one.sv
+rtl/prim/cghn_first_one_prefix.sv
 rtl/prim/cghn_rr_arb.sv
 rtl/prim/cghn_credit.sv
 rtl/prim/cghn_credit_sat.sv
