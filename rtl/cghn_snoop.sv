@@ -160,13 +160,13 @@ module cghn_snoop
 
   // Timeout and syndromes
   logic        [      ENTRIES-1:0] entry_expiring;
-  // The index of the first expiring entry is enough.
+  // The one-hot form of the first expiring entry is enough.
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic        [      ENTRIES-1:0] expiring_onehot;
+  (* unused *)logic        [ENTRY_INDEX_W-1:0] expiring_index;
   (* unused *)cl_vec_t                         credit_expiring_onehot;
   (* unused *)logic                            credit_expiring_found;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ENTRY_INDEX_W-1:0] expiring_index;
+  logic        [      ENTRIES-1:0] expiring_onehot;
   logic                            expiring_found;
   cl_t                             credit_expiring_index;
   cl_vec_t                         timeout_event;
@@ -632,7 +632,10 @@ module cghn_snoop
     end
   end
 
-  cghn_first_one #(
+  // An SRSP answer of this cycle decides which entries expire, so the pick
+  // is a prefix OR and the payload an AND-OR of its one-hot result. An
+  // increment and an index mux here missed the clock at 128 entries.
+  cghn_first_one_prefix #(
       .N(ENTRIES)
   ) u_expiring (
       .first_vector(entry_expiring),
@@ -654,9 +657,11 @@ module cghn_snoop
   always_comb begin
     timeout_entry = '0;
     if (expiring_found) begin
-      if (32'(expiring_index) < ENTRIES) begin
-        timeout_entry.ident = 12'(entry_payload[expiring_index].trk_idx);
-        timeout_entry.line  = 32'(entry_payload[expiring_index].line);
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (expiring_onehot[i]) begin
+          timeout_entry.ident = timeout_entry.ident | 12'(entry_payload[i].trk_idx);
+          timeout_entry.line  = timeout_entry.line | 32'(entry_payload[i].line);
+        end
       end
     end else if (32'(credit_expiring_index) < N_CLUSTERS) begin
       timeout_entry.ident = 12'(port_pick[credit_expiring_index].trk_idx);
