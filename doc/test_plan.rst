@@ -692,6 +692,15 @@ Test                             Stimulus and check                             
                                  within 16 cycles a set
 ===============================  ===========================================================  ==============
 
+A MakeInvalid whose SnpInvalid reached the port of the line's owner was
+decided before that owner's fence, whether or not its own requester had been
+fenced, so that fence must not poison the line. This is checked exactly.
+Where the owner is fenced while a MakeInvalid of its line is in flight, or
+after the requester of one was fenced, and no such snoop was seen, the snoop
+may still have been waiting for a SNP credit, so either outcome passes. The
+data of a line whose MakeInvalid lost its Comp to a fence is not checked
+until the line is written again.
+
 4 Cover points
 ==============
 

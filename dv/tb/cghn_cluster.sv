@@ -1478,10 +1478,12 @@ package cghn_cluster_pkg;
 
       // A MakeInvalid in flight may still discard dirty data and clear the
       // poison, before or after the fence poisons the line. One whose Comp
-      // reached the port has already taken effect.
+      // reached the port has already taken effect, and one never sent has
+      // none.
       foreach (txns[i]) begin
-        if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID && !txns[i].home_done) begin
-          rm.fenced_make_invalid(txns[i].line);
+        if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID && !txns[i].home_done &&
+            txns[i].sent != 0) begin
+          rm.fenced_make_invalid(id, txns[i].line);
         end
       end
 
@@ -1628,6 +1630,9 @@ package cghn_cluster_pkg;
     // has had its turn, and whether or not it is silent
     function void home_rsp(cghn_txn txn, rsp_flit_t flit);
       if (txn == null) return;
+      if (txn.op == REQ_MAKE_INVALID && flit.op inside {RSP_COMP, RSP_ERROR}) begin
+        rm.mi_ended(id, txn.line);
+      end
       case (flit.op)
         RSP_COMP: begin
           if (counts_served(txn)) begin
@@ -1650,7 +1655,7 @@ package cghn_cluster_pkg;
       if (txn == null || flit.beat != 1'b1 || !counts_served(txn)) return;
       if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
       txn.home_done = 1'b1;
-      rm.home_data(id, txn.line, flit.grant);
+      rm.home_data(id, txn.line, txn.sent, flit.grant);
     endfunction
 
     function void receive();
@@ -1658,6 +1663,7 @@ package cghn_cluster_pkg;
       if (in_snp_valid && !fence_cycle_flit("SNP")) begin
         snoops_seen++;
         rm.touch(line_of(in_snp_flit.addr));
+        rm.port_snoop(line_of(in_snp_flit.addr), id, int'(in_snp_flit.op));
         if (!snp_parity_ok(in_snp_flit)) rm.fail($sformatf("cluster %0d: SNP parity", id));
         if (snp_avail == 0) rm.fail($sformatf("cluster %0d: SNP without a credit", id));
         snp_avail--;
@@ -1721,6 +1727,10 @@ package cghn_cluster_pkg;
           last_req_sent = cycle + 1;
           if (txns.exists(int'(req_q[0].flit.txn_id)) && req_q[0].dup_txid < 0) begin
             txns[int'(req_q[0].flit.txn_id)].sent = cycle + 1;
+            if (txns[int'(req_q[0].flit.txn_id)].holds_line &&
+                req_q[0].flit.op == REQ_MAKE_INVALID) begin
+              rm.mi_sent(id, req_q[0].line, cycle + 1);
+            end
           end
           expect_req_synd(req_q[0]);
           void'(req_q.pop_front());

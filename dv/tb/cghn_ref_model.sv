@@ -25,6 +25,13 @@ package cghn_ref_pkg;
     wdat_state_e data;
   } note_t;
 
+  // A snoop as the cluster's port showed it
+  typedef struct {
+    longint cycle;
+    int     cluster;
+    int     op;
+  } port_snoop_t;
+
   // A syndrome entry that the log must hold (required) or may hold
   typedef struct {
     int     tag;
@@ -61,8 +68,9 @@ package cghn_ref_pkg;
     // Lines whose holders changed since the last per-cycle check
     bit         touched[line_key_t];
 
-    // Clusters that held the line E, M or O
-    cl_vec_t    owned_by[line_key_t];
+    // Clusters that held the line E, M or O, and when each last became owner
+    cl_vec_t    owned_by [line_key_t];
+    longint     own_since[line_key_t][int];
 
     // Poison from fencing: always for dirty lines, after the fence for clean
     // owned lines, and allowed for lines the fenced cluster may still own
@@ -73,6 +81,11 @@ package cghn_ref_pkg;
     longint     poison_may_since[line_key_t];
     longint     poison_after[line_key_t];
     bit         poison_may  [line_key_t];
+
+    // MakeInvalids sent and not ended, and the fence of the requester of
+    // one that may have been decided
+    longint     mi_live        [line_key_t][int];
+    longint     mi_fenced_since[line_key_t];
 
     // Lines whose memory read or write returned an error
     bit         mem_read_error [line_key_t];
@@ -93,6 +106,7 @@ package cghn_ref_pkg;
 
     // Recent events of each line, last event of each set, and AR handshakes
     note_t      notes[line_key_t][$];
+    port_snoop_t port_snoops[line_key_t][$];
     longint     set_touch[int];
     longint     ar_cycles[line_key_t][$];
 
@@ -206,6 +220,9 @@ package cghn_ref_pkg;
         end
       end
       if (hold[line][cluster] == CL_I && state != CL_I) hold_since[line][cluster] = cycle;
+      if (!(hold[line][cluster] inside {CL_E, CL_M, CL_O}) && state inside {CL_E, CL_M, CL_O}) begin
+        own_since[line][cluster] = cycle;
+      end
       hold[line][cluster] = state;
       touched[line] = 1'b1;
       if (state inside {CL_E, CL_M, CL_O}) begin
@@ -278,24 +295,69 @@ package cghn_ref_pkg;
     // Fencing, leaving and reset
     // ========================================================================
 
+    // Only a MakeInvalid sends SnpInvalid to the owner of a UQ or OW line,
+    // and it removes the line in its lookup. Such a snoop at the owner's
+    // port after it became owner shows that the owner was gone before its
+    // fence, whether or not it answered.
+    function bit owner_invalidated(int cluster, line_key_t line);
+      port_snoop_t seen[$];
+      if (!own_since.exists(line) || !own_since[line].exists(cluster)) return 1'b0;
+      if (!port_snoops.exists(line)) return 1'b0;
+      seen = port_snoops[line];
+      foreach (seen[i]) begin
+        if (seen[i].cluster == cluster && seen[i].op == int'(SNP_INVALID) &&
+            seen[i].cycle >= own_since[line][cluster]) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // A MakeInvalid in flight, or one whose requester was fenced before
+    // the owner got the line, may have been decided with its snoop to the
+    // owner still waiting for a SNP credit, so nothing at the ports tells.
+    // A fenced requester's MakeInvalid was decided before that fence or was
+    // discarded.
+    function bit owner_maybe_invalidated(int cluster, line_key_t line);
+      if (mi_live.exists(line) && mi_live[line].size() != 0) return 1'b1;
+      if (!mi_fenced_since.exists(line)) return 1'b0;
+      if (!own_since.exists(line) || !own_since[line].exists(cluster)) return 1'b0;
+      return own_since[line][cluster] <= mi_fenced_since[line];
+    endfunction
+
     function void cluster_fenced(int cluster);
       presence_cluster_gone(cluster);
       fence_seen[cluster]  = 1'b1;
       fence_cycle[cluster] = cycle;
       foreach (hold[line]) begin
+        bit removed;
+        bit unsure;
+        removed = hold[line][cluster] inside {CL_E, CL_M, CL_O} &&
+            owner_invalidated(cluster, line);
+        unsure = !removed && hold[line][cluster] inside {CL_E, CL_M, CL_O} &&
+            owner_maybe_invalidated(cluster, line);
+        if (removed) trace(line, $sformatf("owner %0d fenced after SnpInvalid", cluster));
+        if (unsure) trace(line, $sformatf("owner %0d fenced, MakeInvalid undecided", cluster));
         case (hold[line][cluster])
           CL_M, CL_O: begin
-            poison_dirty[line] = 1'b1;
-            poison_since[line] = cycle;
+            if (unsure) begin
+              poison_maybe(line);
+            end else if (!removed) begin
+              poison_dirty[line] = 1'b1;
+              poison_since[line] = cycle;
+            end
             mark_lost(line);
           end
-          CL_E: poison_after[line] = cycle;
+          CL_E: begin
+            if (unsure) poison_maybe(line);
+            else if (!removed) poison_after[line] = cycle;
+          end
           default: ;
         endcase
         set_hold(cluster, line, CL_I);
       end
       foreach (owned_by[line]) begin
-        if (owned_by[line][cluster]) poison_maybe(line);
+        if (owned_by[line][cluster] && !owner_invalidated(cluster, line)) poison_maybe(line);
       end
       release_cluster(cluster);
     endfunction
@@ -335,15 +397,19 @@ package cghn_ref_pkg;
       hold_since.delete();
       touched.delete();
       owned_by.delete();
+      own_since.delete();
       poison_dirty.delete();
       poison_after.delete();
       poison_may.delete();
+      mi_live.delete();
+      mi_fenced_since.delete();
       pending.delete();
       trk_owner.delete();
       trk_what.delete();
       presence.delete();
       presence_doubt.delete();
       notes.delete();
+      port_snoops.delete();
       unsettled_until = cycle + SF_SETS;
     endfunction
 
@@ -388,11 +454,23 @@ package cghn_ref_pkg;
       poison_may.delete(line);
     endfunction
 
-    function void fenced_make_invalid(line_key_t line);
+    function void fenced_make_invalid(int cluster, line_key_t line);
+      mi_ended(cluster, line);
+      mi_fenced_since[line] = cycle;
       mark_lost(line);
       if (poison_dirty.exists(line) || poison_after.exists(line)) poison_maybe(line);
       poison_dirty.delete(line);
       poison_after.delete(line);
+    endfunction
+
+    function void mi_sent(int cluster, line_key_t line, longint sent);
+      mi_live[line][cluster] = sent;
+    endfunction
+
+    function void mi_ended(int cluster, line_key_t line);
+      if (!mi_live.exists(line)) return;
+      mi_live[line].delete(cluster);
+      if (mi_live[line].size() == 0) mi_live.delete(line);
     endfunction
 
     // A unique grant that the fenced cluster was seen to get poisons the
@@ -434,6 +512,7 @@ package cghn_ref_pkg;
     // Comp of a request that the requester counts as served
     function void home_comp(int cluster, logic [3:0] op, line_key_t line, longint issued,
                             longint sent, grant_e grant);
+      mi_fenced_retired(line, sent);
       case (op)
         REQ_UPGRADE: presence_granted(cluster, line, grant);
         REQ_EVICT:   presence_clear(cluster, line);
@@ -453,8 +532,17 @@ package cghn_ref_pkg;
     endfunction
 
     // Last beat of CompData
-    function void home_data(int cluster, line_key_t line, grant_e grant);
+    function void home_data(int cluster, line_key_t line, longint sent, grant_e grant);
+      mi_fenced_retired(line, sent);
       presence_granted(cluster, line, grant);
+    endfunction
+
+    // A request sent after a fence is admitted after every request of the
+    // fenced cluster, so its response shows that the MakeInvalid is done
+    function void mi_fenced_retired(line_key_t line, longint sent);
+      if (mi_fenced_since.exists(line) && sent > mi_fenced_since[line]) begin
+        mi_fenced_since.delete(line);
+      end
     endfunction
 
     // Error that no fault of the request explains: poison, memory or set
@@ -535,6 +623,11 @@ package cghn_ref_pkg;
                               state: state, data: data});
       while (notes[line].size() > 64) void'(notes[line].pop_front());
       if (kind == NOTE_SNOOP && state == CL_I) presence_clear(cluster, line);
+    endfunction
+
+    function void port_snoop(line_key_t line, int cluster, int op);
+      port_snoops[line].push_back('{cycle: cycle, cluster: cluster, op: op});
+      while (port_snoops[line].size() > 32) void'(port_snoops[line].pop_front());
     endfunction
 
     function void ar_seen(line_key_t line);
