@@ -304,89 +304,211 @@
   end
 `endif
 
-  localparam int FLIT_ROUNDS = 16;
-  localparam int FLIT_LINES = 24;
-  localparam int FLIT_HELD = 48;
-  localparam int FLIT_FIRST_SET = 100;
+  typedef enum int {
+    FLIT_SNP,
+    FLIT_RSP,
+    FLIT_DAT
+  } flit_channel_e;
 
-  // In each round the last cluster has flits waiting on SNP (cluster 0 reads
-  // its lines), RSP (CleanShared of lines nobody holds) and DAT (reads that miss)
-  // when it is fenced for one snoop that it leaves unanswered while it
-  // answers the others. It then joins
-  // again and runs random traffic with the others, which must complete
-  // without a second fence: a credit lost at the fence would stall it.
-  // Rounds repeat until a flit was stopped on every channel in the cycle in
-  // which coh_ack fell. Each round uses lines of a new tag.
+  localparam int FLIT_CYCLE_LIMIT = 300000;
+  localparam int FLIT_STREAM      = 56;
+  localparam int FLIT_HELD        = 48;
+  localparam int FLIT_FIRST_SET   = 100;
+  localparam int FLIT_LEAD        = 8;
+  localparam int FLIT_TIMEOUT     = 16;
+  localparam int FLIT_SNP_TIMEOUT = 64;
+  localparam int FLIT_SNP_CREDITS = 4;
+  localparam int FLIT_SNP_EARLY   = 12;
+  localparam int FLIT_HISTORY     = 64;
+  localparam int FLIT_TRACE       = 12;
+
+  // Flits at the port of the watched cluster, and its valid bits of the last
+  // cycles (bit 0 SNP, bit 1 RSP, bit 2 DAT)
+  int         flit_watch = -1;
+  int         flit_seen    [3];
+  logic [2:0] flit_history [FLIT_HISTORY];
+
+  always @(posedge clk) begin
+    if (flit_watch >= 0) begin
+      logic [2:0] valid;
+      valid = {hn_cl_dat_valid[flit_watch] === 1'b1, hn_cl_rsp_valid[flit_watch] === 1'b1,
+               hn_cl_snp_valid[flit_watch] === 1'b1};
+      for (int ch = 0; ch < 3; ch++) flit_seen[ch] += int'(valid[ch]);
+      flit_history[int'(cycle%FLIT_HISTORY)] = valid;
+    end
+  end
+
+  function automatic int flit_stopped(flit_channel_e channel);
+    case (channel)
+      FLIT_SNP: return suppressed_snp;
+      FLIT_RSP: return suppressed_rsp;
+      default:  return suppressed_dat;
+    endcase
+  endfunction
+
+  // Valid bits at the port in the cycles up to the fence
+  function automatic string flit_trace(longint last);
+    string text;
+    text = "";
+    for (longint c = last - FLIT_TRACE + 1; c <= last; c++) begin
+      text = {text, $sformatf("%0d", flit_history[int'(c%FLIT_HISTORY)])};
+    end
+    return text;
+  endfunction
+
+  // The helper reads a line that the fenced cluster holds unique, and the
+  // fenced cluster leaves that one snoop unanswered
+  task automatic flit_miss_snoop(int fenced, int helper, line_key_t line, ref int tickets[$],
+                                 ref int owners[$], output longint missed_at);
+    int     missed;
+    longint start;
+    missed = cl[fenced].faults_sent.exists("missing answer") ?
+        cl[fenced].faults_sent["missing answer"] : 0;
+    cl[fenced].missing_snoop_pct = 100;
+    owners.push_back(helper);
+    tickets.push_back(cl[helper].read_shared(line));
+    start = cycle;
+    while (!cl[fenced].faults_sent.exists("missing answer") ||
+           cl[fenced].faults_sent["missing answer"] == missed) begin
+      cycles(1);
+      if (cycle - start > 2000) fail("the snoop to leave unanswered did not reach the cluster");
+    end
+    cl[fenced].missing_snoop_pct = 0;
+    missed_at = cycle;
+  endtask
+
+  // Each round aims at a channel that has not yet had a flit stopped in the
+  // fence cycle and keeps a stream to the fenced cluster running on it across
+  // the fence. DAT carries the beats of a stream of reads that miss and RSP
+  // the Comps of a stream of CleanShared requests for lines nobody holds.
+  // Both streams outrun their port, and the snoop left unanswered is sent
+  // once the stream has begun. A cluster gets at most one snoop from a
+  // transaction, so SNP is filled from a backlog instead: after the
+  // unanswered snoop the fenced cluster keeps its SNP credits back while the
+  // helper reads its lines, and returns them FLIT_SNP_EARLY cycles before the
+  // fence is due, as the last such round measured it. Whether the port takes
+  // a flit in the fence cycle also depends on the phase of the timeout tick,
+  // so each round of a channel starts its unanswered snoop one cycle later
+  // than the last. The fenced cluster then joins again and runs random
+  // traffic with the others, which must complete without a second fence: a
+  // credit lost at the fence would stall it. Each round uses lines of a new
+  // tag, and rounds go on until every channel has been reached, which must
+  // take less than FLIT_CYCLE_LIMIT cycles.
   task automatic test_fence_flits_rejoin();
-    int        fenced;
-    int        rounds;
-    int        helper;
-    int        tag;
-    int        missed;
-    longint    start;
-    int        tickets[$];
-    int        owners [$];
+    int            fenced;
+    int            rounds;
+    int            helper;
+    int            tag;
+    int            seen_at_start;
+    int            delay;
+    int            snp_delay;
+    int            tries   [3];
+    longint        start;
+    longint        test_start;
+    longint        missed_at;
+    longint        release_at;
+    flit_channel_e aim;
+    int            tickets [$];
+    int            owners  [$];
     need_clusters(2);
     fenced = last_cluster();
     helper = 0;
     make_pool(2, 6);
     u_mem.latency_min = 4;
     u_mem.latency_max = 8;
+    cl[fenced].snp_credits = FLIT_SNP_CREDITS;
+    cl[fenced].rsp_credits = 15;
+    cl[fenced].dat_credits = 15;
     join_clusters(CL_ALL);
     for (int c = 0; c < N_CLUSTERS; c++) begin
       cl[c].snoop_delay_min = 0;
       cl[c].snoop_delay_max = 0;
-      cl[c].cache_lines     = FLIT_HELD + 2 * FLIT_LINES;
-      cl[c].max_outstanding = 2 * FLIT_LINES;
+      cl[c].cache_lines     = FLIT_HELD + FLIT_STREAM;
+      cl[c].max_outstanding = FLIT_STREAM;
     end
-    cl[fenced].snp_credits = 15;
-    cl[fenced].rsp_credits = 15;
-    cl[fenced].dat_credits = 15;
+    flit_watch = fenced;
+    foreach (tries[ch]) tries[ch] = 0;
 
-    rounds = 0;
-    while (rounds < FLIT_ROUNDS &&
-           (rounds == 0 || suppressed_snp == 0 || suppressed_rsp == 0 || suppressed_dat == 0)) begin
+    rounds     = 0;
+    snp_delay  = 7 * FLIT_SNP_TIMEOUT / 8;
+    test_start = cycle;
+    while (flit_stopped(FLIT_SNP) == 0 || flit_stopped(FLIT_RSP) == 0 ||
+           flit_stopped(FLIT_DAT) == 0) begin
+      if (cycle - test_start > FLIT_CYCLE_LIMIT) begin
+        fail($sformatf({"%0d rounds in %0d cycles left a channel with no flit stopped in the ",
+                        "fence cycle: SNP %0d RSP %0d DAT %0d"}, rounds, cycle - test_start,
+                       suppressed_snp, suppressed_rsp, suppressed_dat));
+      end
+      aim = FLIT_DAT;
+      for (int step = 2; step >= 0; step--) begin
+        if (flit_stopped(flit_channel_e'((rounds + step) % 3)) == 0) begin
+          aim = flit_channel_e'((rounds + step) % 3);
+        end
+      end
       tag = 8 + 4 * rounds;
       tickets.delete();
       owners.delete();
 
-      // Lines that the fenced cluster holds unique for the others to snoop
+      // Lines that the fenced cluster holds unique for the helper to snoop
       for (int i = 0; i < FLIT_HELD; i++) begin
         do_request(fenced, REQ_READ_UNIQUE, line_at(FLIT_FIRST_SET + i, tag), END_DATA, GRANT_UC);
       end
       wait_quiet();
 
-      // A short timeout, so that the fence falls while every stream runs.
-      // The cluster's CleanShared requests and reads go first. Then its held
-      // lines are read one a cycle, and the snoop of one of the first reads
-      // goes unanswered.
-      reg_write(REG_TIMEOUT, 32'd16 + 32'(8 * (rounds % 3)));
-      for (int i = 0; i < FLIT_LINES; i++) begin
-        void'(cl[fenced].request(REQ_CLEAN_SHARED, line_at(FLIT_FIRST_SET + i, tag + 1)));
-        if (i % 2 == 0) void'(cl[fenced].read_shared(line_at(FLIT_FIRST_SET + i, tag + 2)));
-      end
-      cycles(8 + rounds % 8);
-      missed = cl[fenced].faults_sent.exists("missing answer") ?
-          cl[fenced].faults_sent["missing answer"] : 0;
-      for (int i = 0; i < FLIT_HELD; i++) begin
-        owners.push_back(helper);
-        tickets.push_back(cl[helper].read_shared(line_at(FLIT_FIRST_SET + i, tag)));
-        if (i == 2 + rounds % 6) cl[fenced].missing_snoop_pct = 100;
-        cycles(1);
-        if (cl[fenced].faults_sent.exists("missing answer") &&
-            cl[fenced].faults_sent["missing answer"] != missed) begin
-          cl[fenced].missing_snoop_pct = 0;
+      case (aim)
+        FLIT_SNP: begin
+          reg_write(REG_TIMEOUT, 32'(FLIT_SNP_TIMEOUT));
+          cycles(tries[aim] % (FLIT_SNP_TIMEOUT / 8));
+          flit_miss_snoop(fenced, helper, line_at(FLIT_FIRST_SET, tag), tickets, owners,
+                          missed_at);
+          cl[fenced].snp_credits_held = 1'b1;
+          release_at = missed_at + snp_delay - FLIT_SNP_EARLY;
+          for (int i = 1; i < FLIT_HELD; i++) begin
+            owners.push_back(helper);
+            tickets.push_back(cl[helper].read_shared(line_at(FLIT_FIRST_SET + i, tag)));
+            cycles(1);
+            if (cycle >= release_at) cl[fenced].snp_credits_held = 1'b0;
+            if (cl[fenced].fences != rounds) break;
+          end
         end
-      end
+        default: begin
+          reg_write(REG_TIMEOUT, 32'(FLIT_TIMEOUT));
+          seen_at_start = flit_seen[aim];
+          for (int i = 0; i < FLIT_STREAM; i++) begin
+            if (aim == FLIT_DAT) begin
+              void'(cl[fenced].read_shared(line_at(FLIT_FIRST_SET + i, tag + 2)));
+            end else begin
+              void'(cl[fenced].request(REQ_CLEAN_SHARED, line_at(FLIT_FIRST_SET + i, tag + 1)));
+            end
+          end
+          start = cycle;
+          while (flit_seen[aim] - seen_at_start < FLIT_LEAD) begin
+            cycles(1);
+            if (cycle - start > 2000) begin
+              fail($sformatf("no %s stream reached the cluster to be fenced", aim.name()));
+            end
+          end
+          cycles(tries[aim] % (2 * FLIT_TIMEOUT / 8));
+          flit_miss_snoop(fenced, helper, line_at(FLIT_FIRST_SET, tag), tickets, owners,
+                          missed_at);
+        end
+      endcase
+
       start = cycle;
       while (cl[fenced].fences == rounds) begin
         cycles(1);
         if (cycle - start > 5000) fail($sformatf("cluster %0d not fenced in round %0d", fenced,
                                                  rounds));
+        if (aim == FLIT_SNP && cycle >= release_at) cl[fenced].snp_credits_held = 1'b0;
       end
+      cl[fenced].snp_credits_held = 1'b0;
       if (cl[fenced].fences != rounds + 1) fail("fenced more than once in a round");
+      delay = int'(cl[fenced].fence_cycle - missed_at);
+      if (aim == FLIT_SNP) snp_delay = delay;
+      tries[aim]++;
+      $display("[%0d] round %0d on %s, fenced %0d cycles after the unanswered snoop, port %s",
+               cycle, rounds, aim.name(), delay, flit_trace(cl[fenced].fence_cycle));
       reg_write(REG_TIMEOUT, 32'd1024);
-      cl[fenced].missing_snoop_pct = 0;
       foreach (tickets[i]) wait_done(owners[i], tickets[i]);
       wait_idle(all_but(fenced));
       wait_walk_done();
@@ -398,8 +520,8 @@
       for (int i = 0; i < FLIT_HELD; i++) begin
         do_request(0, REQ_MAKE_INVALID, line_at(FLIT_FIRST_SET + i, tag), END_COMP);
       end
-      for (int i = 0; i < FLIT_LINES; i++) begin
-        if (i % 2 == 0) begin
+      if (aim == FLIT_DAT) begin
+        for (int i = 0; i < FLIT_STREAM; i++) begin
           do_request(0, REQ_MAKE_INVALID, line_at(FLIT_FIRST_SET + i, tag + 2), END_COMP);
         end
       end
@@ -408,6 +530,7 @@
       if (cl[fenced].fences != rounds + 1) fail("fenced again after it joined");
       rounds++;
     end
+    flit_watch = -1;
     $display("FLITS rounds %0d, stopped in the fence cycle: SNP %0d RSP %0d DAT %0d", rounds,
              suppressed_snp, suppressed_rsp, suppressed_dat);
     if (suppressed_snp == 0 || suppressed_rsp == 0 || suppressed_dat == 0) begin
