@@ -547,9 +547,14 @@ Test                             Stimulus and check                             
                                  fenced for it: the line is poisoned
 ``fence_after_ack``              a requester with a unique grant sends CompAck and is fenced  9.4
                                  for another snoop: the line is poisoned
-``fence_flits_rejoin``           fences with flits waiting on SNP, RSP and DAT until a flit   9.4, 10
-                                 is stopped in the fence cycle on each, then rejoin and
-                                 random traffic with no second fence
+``fence_flits_rejoin``           each round aims at a channel that has not yet had a flit     9.4, 10
+                                 stopped in the fence cycle. A stream of read data or of
+                                 CleanShared Comps runs across the fence, or a backlog of
+                                 snoops is released just before it is due, and each round
+                                 of a channel moves the unanswered snoop one cycle later.
+                                 Rounds go on until SNP, RSP and DAT have each been reached,
+                                 within 300,000 cycles, and each ends with a rejoin and
+                                 random traffic with no second fence.
 ``snoop_wait_ports``             the bound of 7.4 checked from the REQ flit to the SNP flit   7.4
                                  at the ports
 ``snoop_withhold_traffic``       one cluster keeps its SNP credits back in stretches of 256   7.4, 9.3
@@ -609,6 +614,15 @@ Test                             Stimulus and check                             
                                  with the snoop unanswered: coh_ack falls after the answer,
                                  the table names the fenced owner, and the line answers
                                  error 8 until MakeInvalid
+``leave_error_queue``            a cluster keeps its RSP credits back, fills its error        9.1, 10
+                                 queue and REQ buffer with nine requests of bad parity and
+                                 lowers ``coh_req``, holding the credits for 300 cycles in
+                                 one round and none in the other, then joins again as soon
+                                 as ``coh_ack`` falls. ``coh_ack`` stays high until the last
+                                 answer, each request gets exactly one error 1 before it
+                                 falls, none comes after the rejoin, reads of the new
+                                 membership get data, and nine ingress entries mark no
+                                 dropped answer.
 ``leave_race_*``                 the ``leave_walk_*`` cases for ReadUnique, Upgrade,          8.2, 8.4, 10
                                  write-back, MakeInvalid, CleanShared, CleanInvalid and a
                                  victim, each in 25 rounds that move the leaver's answer,

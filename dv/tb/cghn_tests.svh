@@ -1621,6 +1621,7 @@
   `include "cghn_tests_snoopw.svh"
   `include "cghn_tests_leave.svh"
   `include "cghn_tests_fencewin.svh"
+  `include "cghn_tests_rejoin.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1719,6 +1720,7 @@
       "leave_race_clean_shared":       test_leave_race(WALK_CLEAN_SHARED);
       "leave_race_clean_invalid":      test_leave_race(WALK_CLEAN_INVALID);
       "leave_race_victim":             test_leave_race(WALK_BACK_INVALIDATION);
+      "leave_error_queue":             test_leave_error_queue();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
