@@ -623,6 +623,13 @@ Test                             Stimulus and check                             
                                  falls, none comes after the rejoin, reads of the new
                                  membership get data, and nine ingress entries mark no
                                  dropped answer.
+``leave_error_queue_fence``      the same leave with the RSP credits kept back for good and   9.1, 9.3, 9.4
+                                 a timeout of 256: the credit wait fences the cluster within
+                                 the timeout of the fall of ``coh_req``, one answer comes
+                                 before, none after the unfence and rejoin, and the log has
+                                 five ingress entries (the four requests still in the input
+                                 buffer are discarded), then a timeout and a fence entry
+                                 naming a downstream credit
 ``leave_race_*``                 the ``leave_walk_*`` cases for ReadUnique, Upgrade,          8.2, 8.4, 10
                                  write-back, MakeInvalid, CleanShared, CleanInvalid and a
                                  victim, each in 25 rounds that move the leaver's answer,

@@ -1721,6 +1721,7 @@
       "leave_race_clean_invalid":      test_leave_race(WALK_CLEAN_INVALID);
       "leave_race_victim":             test_leave_race(WALK_BACK_INVALIDATION);
       "leave_error_queue":             test_leave_error_queue();
+      "leave_error_queue_fence":       test_leave_error_queue_fence();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));

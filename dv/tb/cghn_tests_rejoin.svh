@@ -33,6 +33,60 @@
     end
   end
 
+  // Refused requests until the error queue and the input buffer are full,
+  // with the RSP credits kept back, then coh_req falls with the answers owed
+  task automatic rejoin_fill_and_leave(int leaver, int round, ref int tickets[$],
+                                       output longint lowered);
+    longint start;
+    int     errors_before;
+    errors_before = rejoin_errors;
+    cl[leaver].credit_pct = 0;
+    for (int i = 0; i < REJOIN_REFUSED; i++) begin
+      tickets.push_back(cl[leaver].request(REQ_READ_SHARED, pool[i % pool.size()], 1'b0,
+                                           FAULT_PARITY));
+    end
+    start = cycle;
+    while (cl[leaver].req_q.size() != 0) begin
+      cycles(1);
+      if (cycle - start > 1000) begin
+        fail($sformatf("round %0d: %0d of %0d refused requests got no REQ credit", round,
+                       cl[leaver].req_q.size(), REJOIN_REFUSED));
+      end
+    end
+    cycles(20);
+    $display("[%0d] REJOIN round %0d: %0d refused requests sent, %0d answered", cycle, round,
+             REJOIN_REFUSED, rejoin_errors - errors_before);
+
+    cl[leaver].random_on = 1'b0;
+    cl[leaver].coh_req = 1'b0;
+    cl[leaver].link = LINK_LEAVING;
+    rm.unsettled_until = cycle + 64'd1_000_000;
+    lowered = cycle;
+  endtask
+
+  // Reads of the rejoined cluster, which an old answer would meet, while the
+  // other cluster runs random traffic on the same lines. The lines are
+  // dropped again after, so that the next leave is clean.
+  task automatic rejoin_traffic(int leaver, int other, int round);
+    int        reads[$];
+    line_key_t held [$];
+    longint    start;
+    cl[other].start_random(200);
+    foreach (pool[i]) reads.push_back(cl[leaver].read_shared(pool[i]));
+    foreach (reads[i]) begin
+      wait_done(leaver, reads[i]);
+      if (cl[leaver].results[reads[i]].kind != END_DATA) begin
+        fail($sformatf("round %0d: read %0d after the rejoin ended %s error %0d", round, i,
+                       cl[leaver].results[reads[i]].kind.name(), cl[leaver].results[reads[i]].err));
+      end
+    end
+    start = cycle;
+    while (cycle - start < REJOIN_AFTER) cycles(1);
+    wait_idle(CL_ALL);
+    held = cl[leaver].cache_order;
+    foreach (held[i]) do_request(leaver, REQ_EVICT, held[i], END_COMP);
+  endtask
+
   // The last cluster keeps its RSP credits back and sends requests with bad
   // header parity, each with a credit, until its error queue and REQ input
   // buffer are full. It then lowers coh_req with every error response still
@@ -51,8 +105,6 @@
     int     fences;
     int     errors_before;
     int     tickets[$];
-    int     reads  [$];
-    line_key_t held[$];
     longint start;
     longint lowered;
     longint fell;
@@ -71,30 +123,7 @@
       errors_before = rejoin_errors;
       tickets.delete();
 
-      // Refused requests until the queue and the input buffer are full
-      cl[leaver].credit_pct = 0;
-      for (int i = 0; i < REJOIN_REFUSED; i++) begin
-        tickets.push_back(cl[leaver].request(REQ_READ_SHARED, pool[i % pool.size()], 1'b0,
-                                             FAULT_PARITY));
-      end
-      start = cycle;
-      while (cl[leaver].req_q.size() != 0) begin
-        cycles(1);
-        if (cycle - start > 1000) begin
-          fail($sformatf("round %0d: %0d of %0d refused requests got no REQ credit", round,
-                         cl[leaver].req_q.size(), REJOIN_REFUSED));
-        end
-      end
-      cycles(20);
-      $display("[%0d] REJOIN round %0d: %0d refused requests sent, %0d answered", cycle, round,
-               REJOIN_REFUSED, rejoin_errors - errors_before);
-
-      // Leave with the answers owed
-      cl[leaver].random_on = 1'b0;
-      cl[leaver].coh_req = 1'b0;
-      cl[leaver].link = LINK_LEAVING;
-      rm.unsettled_until = cycle + 64'd1_000_000;
-      lowered = cycle;
+      rejoin_fill_and_leave(leaver, round, tickets, lowered);
       if (round == 0) begin
         while (cycle - lowered < REJOIN_HOLD) begin
           cycles(1);
@@ -134,26 +163,7 @@
       end
       wait_until_joined(1 << leaver);
 
-      // Reads in the new membership, which an old answer would meet, while
-      // the other cluster runs random traffic on the same lines
-      reads.delete();
-      cl[other].start_random(200);
-      foreach (pool[i]) reads.push_back(cl[leaver].read_shared(pool[i]));
-      foreach (reads[i]) begin
-        wait_done(leaver, reads[i]);
-        if (cl[leaver].results[reads[i]].kind != END_DATA) begin
-          fail($sformatf("round %0d: read %0d after the rejoin ended %s error %0d", round, i,
-                         cl[leaver].results[reads[i]].kind.name(),
-                         cl[leaver].results[reads[i]].err));
-        end
-      end
-      start = cycle;
-      while (cycle - start < REJOIN_AFTER) cycles(1);
-      wait_idle(CL_ALL);
-
-      // Drop what the reads left, so that the next leave is clean
-      held = cl[leaver].cache_order;
-      foreach (held[i]) do_request(leaver, REQ_EVICT, held[i], END_COMP);
+      rejoin_traffic(leaver, other, round);
       $display("[%0d] REJOIN round %0d: %0d error responses with code 1, %0d with coh_ack low",
                cycle, round, rejoin_errors - errors_before, rejoin_errors_ack_low);
 
@@ -177,6 +187,117 @@
       if (spec_count(SYN_INGRESS, leaver) != REJOIN_REFUSED) begin
         fail($sformatf("round %0d: %0d ingress entries for %0d refused requests", round,
                        spec_count(SYN_INGRESS, leaver), REJOIN_REFUSED));
+      end
+    end
+    rejoin_watch = -1;
+    wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // Error responses queued at a leave that ends in a fence
+  // ==========================================================================
+
+  // Timeout of the fence case, and the cycles that the fence may take to
+  // reach coh_ack once its wait has timed out
+  localparam int REJOIN_TIMEOUT    = 256;
+  localparam int REJOIN_FENCE_PATH = 8;
+
+  // Refused requests that leave the REQ input buffer before the fence: the
+  // one answered and the four in the error queue
+  localparam int REJOIN_CHECKED    = 1 + 4;
+
+  // The same leave, but the cluster keeps its RSP credits back for good. The
+  // error queue's wait for an RSP credit is a downstream-credit wait, timed
+  // as every wait on a cluster is (section 9.3), and it started before
+  // coh_req fell, so the cluster is fenced within the timeout of that fall.
+  // From the fence nothing is sent to it (section 9.4): the answers still
+  // queued are dropped, none comes after the unfence and rejoin, and the four
+  // requests still in the REQ input buffer are discarded unchecked. The log
+  // holds an ingress entry for each of the five requests that left the
+  // buffer, then a timeout entry and a fence entry that name a downstream
+  // credit.
+  task automatic test_leave_error_queue_fence();
+    int          leaver;
+    int          other;
+    int          errors_before;
+    int          state;
+    int          tickets[$];
+    longint      start;
+    longint      lowered;
+    longint      fell;
+    int          at_fall;
+    need_clusters(2);
+    leaver = last_cluster();
+    other  = 0;
+    make_pool(4, 4);
+    cl[leaver].rsp_credits = 1;
+    join_clusters(CL_ALL);
+    rejoin_watch = leaver;
+    spec_wait_credits(leaver);
+    reg_write(REG_TIMEOUT, 32'(REJOIN_TIMEOUT));
+    spec_clear_log();
+    errors_before = rejoin_errors;
+
+    rejoin_fill_and_leave(leaver, 0, tickets, lowered);
+    start = cycle;
+    while (cl[leaver].link != LINK_OFF) begin
+      cycles(1);
+      if (cycle - start > 20 * REJOIN_TIMEOUT) begin
+        fail($sformatf("coh_ack still high %0d cycles after coh_req fell with the RSP credits kept",
+                       cycle - start));
+      end
+    end
+    fell = cl[leaver].ack_fall_cycle;
+    at_fall = rejoin_errors - errors_before;
+    $display("[%0d] REJOIN fence: coh_req low at %0d, coh_ack low at %0d, %0d answered", cycle,
+             lowered, fell, at_fall);
+    if (fell - lowered > REJOIN_TIMEOUT + REJOIN_FENCE_PATH) begin
+      fail($sformatf("coh_ack fell %0d cycles after coh_req, beyond the timeout of %0d",
+                     fell - lowered, REJOIN_TIMEOUT));
+    end
+    read_coh_state(leaver, state);
+    if (state != COH_FIELD_FENCED) fail($sformatf("leaver in state %0d after coh_ack fell", state));
+
+    // The cluster drops what it still waits for, as a fenced cluster does
+    cl[leaver].abandon();
+    cl[leaver].credit_pct = 100;
+    reg_write(REG_TIMEOUT, 32'd1024);
+    wait_walk_done();
+    unfence_and_join(leaver);
+    rejoin_traffic(leaver, other, 0);
+    $display("[%0d] REJOIN fence: %0d error responses with code 1, %0d with coh_ack low", cycle,
+             rejoin_errors - errors_before, rejoin_errors_ack_low);
+
+    if (at_fall != 1) begin
+      fail($sformatf("%0d error responses before the fence, expected the one of the RSP credit held",
+                     at_fall));
+    end
+    if (rejoin_errors - errors_before != at_fall) begin
+      fail($sformatf("%0d error responses with code 1 came after the fence",
+                     rejoin_errors - errors_before - at_fall));
+    end
+    if (rejoin_errors_ack_low != 0) begin
+      fail($sformatf("%0d error responses came while coh_ack was low", rejoin_errors_ack_low));
+    end
+
+    // The log: every refused request, then the credit timeout and the fence
+    spec_drain_log();
+    if (spec_count(SYN_INGRESS, leaver) != REJOIN_CHECKED) begin
+      fail($sformatf("%0d ingress entries for the %0d refused requests that left the input buffer",
+                     spec_count(SYN_INGRESS, leaver), REJOIN_CHECKED));
+    end
+    if (spec_count(SYN_TIMEOUT, leaver) != 1 || spec_count(SYN_FENCE, leaver) != 1) begin
+      fail($sformatf("%0d timeout and %0d fence entries of the leaver, expected one each",
+                     spec_count(SYN_TIMEOUT, leaver), spec_count(SYN_FENCE, leaver)));
+    end
+    foreach (spec_word0[i]) begin
+      if (spec_word0[i][31:28] == SYN_INGRESS && spec_word0[i][18]) begin
+        fail($sformatf("ingress entry %h marks an answer dropped for a full queue",
+                       spec_word0[i]));
+      end
+      if (spec_word0[i][31:28] inside {SYN_TIMEOUT, SYN_FENCE} && spec_word0[i][10:8] != 3'b100) begin
+        fail($sformatf("entry %h does not name a downstream credit alone", spec_word0[i]));
       end
     end
     rejoin_watch = -1;
