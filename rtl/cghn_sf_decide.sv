@@ -313,10 +313,15 @@ module cghn_sf_decide
   logic        lookup_full;
   logic        park_internal;
   cl_vec_t     park_quota;
+  cl_vec_t     victim_park_quota;
 
   // A set with no victim and no movable way is full only when nothing in it
   // is pinned, because a pinned way frees up at its retirement.
   assign lookup_full = victim_set_full && (decide_pinned_d & way_poisoned) == '0;
+
+  // Holders whose share of internal entries holds back a victim
+  assign victim_park_quota = (decide_int_offer_d && !internal_ok) ?
+      victim_holders & ~trk_sf_int_quota_ok : '0;
 
   // An owned victim is not replaced: its back-invalidation empties the way
   // and the request parks until that retires. A lookup parked for want of
@@ -354,18 +359,16 @@ module cghn_sf_decide
         lookup_result = lookup_full ? DEC_ERROR : DEC_PARK;
         lookup_err    = lookup_full ? ERR_SET_FULL : ERR_NONE;
       end else if (victim_owned) begin
-        lookup_result = DEC_PARK;
+        lookup_result  = DEC_PARK;
         lookup_backinv = internal_ok;
-        park_internal = !decide_int_offer_d;
-        park_quota     = (decide_int_offer_d && !internal_ok) ?
-            victim_holders & ~trk_sf_int_quota_ok : '0;
+        park_internal  = !decide_int_offer_d;
+        park_quota     = victim_park_quota;
       end else if (victim_shared) begin
-        lookup_result = internal_ok ? DEC_GO : DEC_PARK;
+        lookup_result  = internal_ok ? DEC_GO : DEC_PARK;
         lookup_install = internal_ok;
         lookup_backinv = internal_ok;
-        park_internal = !decide_int_offer_d;
-        park_quota     = (decide_int_offer_d && !internal_ok) ?
-            victim_holders & ~trk_sf_int_quota_ok : '0;
+        park_internal  = !decide_int_offer_d;
+        park_quota     = victim_park_quota;
       end else begin
         lookup_install = 1'b1;
       end
