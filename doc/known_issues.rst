@@ -21,19 +21,9 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
    * - Item
      - Reason
    * - Cell count
-     - ``make synth`` counts 273,447 cells at the default build against the
+     - ``make synth`` counts 275,354 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them.
-   * - Timing at 333 MHz
-     - ``make synth`` gives a worst setup slack of -18.4 ps at the default
-       build (273,447 cells), on the snoop timeout path from an SRSP flit
-       through the expiring-entry pick to a syndrome slot of the snoop
-       engine. The leave, parked-lookup and ingress fixes of this release
-       first gave -75.9 ps in the snoop port pick arbiter, which a pointer
-       mask of log depth fixed. A lowest-set-bit search of log depth then
-       fixed the syndrome path but moved the worst path to the tracker's
-       update stage at -32.1 ps, so it was not kept. The release before
-       these fixes met timing with +114.4 ps.
    * - Layout and equivalence on the earlier RTL
      - ``make pnr`` and ``make gates`` ran on the RTL before the leave,
        parked-lookup, ingress, fence count and arbiter changes of this
@@ -43,33 +33,13 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        build a run takes about 130,000 cycles and passes the 300 s test limit
        under load, and the default build is covered by the
        ``leave_walk_*`` cases with one placement each.
-   * - Data buffer checker at a fence
-     - ``cghn_dbuf_chk`` holds every port of the data buffer to the rule
-       that a stalled request keeps its valid and payload, with no exception
-       for a fence. When a cluster is fenced while its write beat is stalled,
-       the ingress discards the beat as section 9.4 requires, and the checker
-       fires (``fault_fatal`` at the mid build, seed 3, in Verilator on an
-       earlier RTL). No data is wrong: the entry marks the data lost and
-       poisons the line. The cluster read ports have the same exposure. The
-       senders' checkers carry the rule with the fence exception.
    * - Hold repair cost
-     - The layout meets hold only after 93,140 hold buffers, most of
-       them on input ports, because the port minimum delays give no credit
-       for the clock insertion delay of the neighbours. Crediting it is
-       sound only if the SoC's clock tree is balanced with this block, which
-       no document states.
-   * - Reference model after a fenced MakeInvalid
-     - ``fault_mix`` at the default build, seed 4, fails in the four-state
-       simulator on a fault of the reference model. A faulty cluster's
-       MakeInvalid was decided and removed a line that another cluster held
-       UC, then both clusters were fenced, the MakeInvalid's requester
-       first. The home left the line INV and later reads got the memory
-       value, as section 11 gives. The model learns of a MakeInvalid only at
-       its Comp or at its requester's fence, so it counted the owner's
-       fence as poisoning the line. A fix that records such MakeInvalids
-       and accepts either outcome was run on a copy (seeds 1 to 7 pass) but
-       is not in the testbench. The run is listed by name and is not in
-       ``top.list``.
+     - The layout meets hold only after about 105,000 hold buffers
+       (``make pnr``). Most of them sit on the D input of registers whose
+       fastest hold path is their own output through the enable mux, because
+       the 50 ps clock uncertainty of ``syn/cghn.sdc`` applies to hold as well
+       as to setup. A hold uncertainty of its own would remove most of them,
+       but its value is a sign-off choice that no document makes.
    * - Seed sweep
      - ``make regress`` in the four-state simulator on the present RTL
        passed 80 of 80 runs at the min build, 90 of 90 at the mid build and
@@ -108,6 +78,13 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        the fault tests accept only it. For a fenced requester's request that
        got no grant at its port, the tests still accept either outcome,
        because whether the home had decided it is not seen at the ports.
+   * - Mutant m45 survives
+     - The mutant that wakes a parked lookup only when an internal entry of
+       its own set retires passes ``tb_cghn_tracker`` and the top-level
+       tests. It drops only wakes that the entry does not need, because a
+       replay or retry parks behind a scrub of its own set, whose retirement
+       still wakes it. No outcome of the specification changes, and no proof
+       of equivalence was made.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 9, requests only) are bounded, not full.
@@ -272,3 +249,18 @@ named.
        test-sequence file unoptimised. ``make ci`` on a clean clone of the
        release took 26 minutes on the 8-core machine, where it had taken 40
        minutes with the max-build model past the 2,400 s build limit.
+   * - Timing at 333 MHz
+     - The expiring-entry pick of the snoop engine is a prefix OR of log
+       depth, proved equal to the shared pick, and the timeout entry is
+       selected one-hot. ``make synth`` gives +4.81 ps at the default build.
+   * - Data buffer checker at a fence
+     - ``cghn_dbuf_chk`` holds only the memory port to the stall rule,
+       because a fence drops a cluster's stalled beat. The senders' checkers
+       keep the rule for the cluster ports with the fence exception
+       (``fault_fatal`` at the mid build, seed 3, in ``top.list``).
+   * - Reference model after a fenced MakeInvalid
+     - The model takes a fence of a line's holder as poisoning nothing once
+       the SnpInvalid of a fenced cluster's MakeInvalid has reached the
+       holder's port, and accepts either outcome only where no port shows
+       the decision (``fault_mix`` at the default build, seed 4, in
+       ``top.list``).
