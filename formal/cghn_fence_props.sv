@@ -12,6 +12,9 @@ module cghn_fence_props
     input cl_vec_t    fen_all_join,
     input cl_vec_t    fen_all_fenced,
     input coh_state_e fen_reg_coh_state      [N_CLUSTERS],
+    input cl_vec_t    ing_fen_req_pending,
+    input cl_vec_t    ing_fen_err_pending,
+    input cl_vec_t    rsp_fen_err_pending,
     input logic       reg_fen_unfence_valid,
     input cl_t        reg_fen_unfence_cluster
 );
@@ -20,6 +23,9 @@ module cghn_fence_props
   logic    init_seen_q;
   cl_vec_t fenced_q;
   cl_vec_t ack_q;
+  cl_vec_t owed_q;
+  cl_vec_t leaving_q;
+  cl_vec_t leave_end;
   cl_vec_t unfence;
 
   // ==========================================================================
@@ -61,6 +67,21 @@ module cghn_fence_props
     end
   end
 
+  // A leave ends with no request in the ingress and no error response queued
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_leave
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q[c]    <= 1'b0;
+        leaving_q[c] <= 1'b0;
+      end else begin
+        owed_q[c]    <= ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
+        leaving_q[c] <= fen_reg_coh_state[c] == COH_LEAVING;
+      end
+    end
+
+    assign leave_end[c] = leaving_q[c] && (fen_reg_coh_state[c] == COH_IDLE);
+  end
+
   // A cluster stays fenced from its fence until software unfences it.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fenced
     always_ff @(posedge clk or negedge rst_n) begin
@@ -84,6 +105,7 @@ module cghn_fence_props
       assert ((hn_cl_coh_ack & fenced_q) == '0);
       assert ((hn_cl_coh_ack & fen_all_fenced) == '0);
       assert (fen_all_join == (hn_cl_coh_ack & ~ack_q));
+      assert ((leave_end & owed_q) == '0);
     end
   end
 
@@ -97,6 +119,9 @@ bind cghn_fence cghn_fence_props u_cghn_fence_props (
     .fen_all_join           (fen_all_join),
     .fen_all_fenced         (fen_all_fenced),
     .fen_reg_coh_state      (fen_reg_coh_state),
+    .ing_fen_req_pending    (ing_fen_req_pending),
+    .ing_fen_err_pending    (ing_fen_err_pending),
+    .rsp_fen_err_pending    (rsp_fen_err_pending),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),
     .reg_fen_unfence_cluster(reg_fen_unfence_cluster)
 );

@@ -12,6 +12,7 @@ module cghn_fen_coh
     input  logic       fen_timeout,
     input  logic       trk_fen_busy,
     input  logic       fen_own_busy,
+    input  logic       fen_resp_owed,
     input  logic       fen_walk_done,
     input  logic       reg_fen_unfence,
     output coh_state_e fen_state_q,
@@ -59,10 +60,12 @@ module cghn_fen_coh
           state_d = COH_LEAVING;
         end
       end
+      // The error queues drop their entries once coh_ack is low, so a leave
+      // also waits until every refused request has had its error response.
       COH_LEAVING: begin
         if (fen_timeout) begin
           state_d = COH_FENCED;
-        end else if (leave_walk_q && fen_walk_done && !trk_fen_busy) begin
+        end else if (leave_walk_q && fen_walk_done && !trk_fen_busy && !fen_resp_owed) begin
           state_d = COH_IDLE;
         end
       end

@@ -22,6 +22,8 @@ module cghn_fence
     input  cl_vec_t                      trk_fen_busy,
     input  cl_vec_t                      trk_fen_own_busy,
     input  cl_vec_t                      ing_fen_req_pending,
+    input  cl_vec_t                      ing_fen_err_pending,
+    input  cl_vec_t                      rsp_fen_err_pending,
     output logic                         fen_trk_walk_valid,
     output fence_walk_t                  fen_trk_walk,
     input  logic                         trk_fen_walk_ready,
@@ -64,6 +66,11 @@ module cghn_fence
   // ==========================================================================
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
+    logic resp_owed;
+
+    // A request still in the ingress or an error response still queued
+    assign resp_owed = ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
+
     cghn_fen_coh u_coh (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -72,6 +79,7 @@ module cghn_fence
         .fen_timeout     (timeout[c]),
         .trk_fen_busy    (trk_fen_busy[c]),
         .fen_own_busy    (trk_fen_own_busy[c] || ing_fen_req_pending[c]),
+        .fen_resp_owed   (resp_owed),
         .fen_walk_done   (walk_done[c]),
         .reg_fen_unfence (reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))),
         .fen_state_q     (fen_reg_coh_state[c]),

@@ -13,6 +13,7 @@ module cghn_ing_err
     input  cl_vec_t  ing_err_valid_s1,
     input  ing_err_t ing_err_s1       [N_CLUSTERS],
     output cl_vec_t  ing_err_full,
+    output cl_vec_t  ing_err_pending,
     output cl_vec_t  ing_err_lost_s1,
     output logic     ing_rsp_err_valid,
     output ing_err_t ing_rsp_err,
@@ -57,6 +58,7 @@ module cghn_ing_err
   // A cluster out of coherency gets no response, so its queue is emptied
   assign pop             = grant | (pop_valid & ~fen_all_active);
   assign ing_err_full    = ~push_ready;
+  assign ing_err_pending = pop_valid;
   assign ing_err_lost_s1 = ing_err_valid_s1 & ~push_ready;
 
   // ==========================================================================

@@ -23,6 +23,7 @@ module cghn_ingress
     output cl_vec_t    ing_fen_req_pending,
     output ing_req_t   ing_trk_req                [N_CLUSTERS],
     input  cl_vec_t    trk_ing_req_ready,
+    output cl_vec_t    ing_fen_err_pending,
     output logic       ing_rsp_err_valid,
     output ing_err_t   ing_rsp_err,
     input  cl_vec_t    rsp_ing_err_ready,
@@ -189,6 +190,7 @@ module cghn_ingress
       .ing_err_s1       (err_s1),
       .ing_err_full     (err_full),
       .ing_err_lost_s1  (err_lost_s1),
+      .ing_err_pending  (ing_fen_err_pending),
       .ing_rsp_err_valid(ing_rsp_err_valid),
       .ing_rsp_err      (ing_rsp_err),
       .rsp_ing_err_ready(rsp_ing_err_ready)

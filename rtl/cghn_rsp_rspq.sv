@@ -23,6 +23,7 @@ module cghn_rsp_rspq
     input  txid_t      ing_rsp_push_txn,
     input  err_e       ing_rsp_push_err,
     output logic       rsp_ing_push_ready,
+    output logic       rsp_err_pending,
     output logic       hn_cl_rsp_valid,
     output rsp_flit_t  hn_cl_rsp_flit,
     input  logic       cl_hn_rsp_credit,
@@ -123,6 +124,7 @@ module cghn_rsp_rspq
   // The two queues take turns when both hold a response
   assign pick_err_s0 = err_head_valid && (!trk_head_valid || prefer_err_q);
   assign head_valid_s0 = trk_head_valid || err_head_valid;
+  assign rsp_err_pending = err_head_valid;
 
   // A response to an inactive cluster leaves at once without a flit
   assign send_s0 = head_valid_s0 && fen_rsp_active && credit_avail;

@@ -150,6 +150,8 @@ module cghn_top
   cl_vec_t                         trk_fen_busy;
   cl_vec_t                         trk_fen_own_busy;
   cl_vec_t                         ing_fen_req_pending;
+  cl_vec_t                         ing_fen_err_pending;
+  cl_vec_t                         rsp_fen_err_pending;
   cl_vec_t                         trk_fen_timeout;
   logic                            scr_trk_probe_valid;
   set_t                            scr_trk_probe_set;
@@ -271,6 +273,7 @@ module cghn_top
       .fen_all_join (fen_all_join),
       .ing_trk_req_valid (ing_trk_req_valid),
       .ing_fen_req_pending (ing_fen_req_pending),
+      .ing_fen_err_pending (ing_fen_err_pending),
       .ing_trk_req (ing_trk_req),
       .trk_ing_req_ready (trk_ing_req_ready),
       .ing_rsp_err_valid (ing_rsp_err_valid),
@@ -551,6 +554,7 @@ module cghn_top
       .ing_rsp_err_valid (ing_rsp_err_valid),
       .ing_rsp_err (ing_rsp_err),
       .rsp_ing_err_ready (rsp_ing_err_ready),
+      .rsp_fen_err_pending (rsp_fen_err_pending),
       .rsp_trk_sent (rsp_trk_sent),
       .rsp_ing_rsp_free_valid (rsp_ing_rsp_free_valid),
       .rsp_ing_rsp_free_txn (rsp_ing_rsp_free_txn),
@@ -593,6 +597,8 @@ module cghn_top
       .trk_fen_busy (top_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),
       .ing_fen_req_pending (ing_fen_req_pending),
+      .ing_fen_err_pending (ing_fen_err_pending),
+      .rsp_fen_err_pending (rsp_fen_err_pending),
       .fen_trk_walk_valid (fen_trk_walk_valid),
       .fen_trk_walk (fen_trk_walk),
       .trk_fen_walk_ready (trk_fen_walk_ready),

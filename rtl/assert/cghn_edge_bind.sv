@@ -66,6 +66,8 @@ bind cghn_fence cghn_fence_chk u_cghn_fence_chk (
     .fen_all_ack_next       (fen_all_ack_next),
     .trk_fen_busy           (trk_fen_busy),
     .ing_fen_req_pending    (ing_fen_req_pending),
+    .ing_fen_err_pending    (ing_fen_err_pending),
+    .rsp_fen_err_pending    (rsp_fen_err_pending),
     .fen_all_join           (fen_all_join),
     .fen_all_fenced         (fen_all_fenced),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),

@@ -14,6 +14,8 @@ module cghn_fence_chk
     input cl_vec_t     fen_all_ack_next,
     input cl_vec_t     trk_fen_busy,
     input cl_vec_t     ing_fen_req_pending,
+    input cl_vec_t     ing_fen_err_pending,
+    input cl_vec_t     rsp_fen_err_pending,
     input cl_vec_t     fen_all_join,
     input cl_vec_t     fen_all_fenced,
     input logic        reg_fen_unfence_valid,
@@ -72,6 +74,11 @@ module cghn_fence_chk
         !ing_fen_req_pending[c]
     ))
     else $error("cghn_fence: cluster %0d left with a request queued in the ingress", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) (state == COH_IDLE) && (state_q == COH_LEAVING) |-> $past(
+        !ing_fen_err_pending[c] && !rsp_fen_err_pending[c]
+    ))
+    else $error("cghn_fence: cluster %0d left with an error response owed", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) hn_cl_coh_ack[c] |-> sf_all_init_done)
     else $error("cghn_fence: cluster %0d acked before init done", c);

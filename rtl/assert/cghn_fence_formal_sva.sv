@@ -15,6 +15,9 @@ module cghn_fence_formal_sva
     input cl_vec_t    fen_all_join,
     input cl_vec_t    fen_all_fenced,
     input coh_state_e fen_reg_coh_state      [N_CLUSTERS],
+    input cl_vec_t    ing_fen_req_pending,
+    input cl_vec_t    ing_fen_err_pending,
+    input cl_vec_t    rsp_fen_err_pending,
     input logic       reg_fen_unfence_valid,
     input cl_t        reg_fen_unfence_cluster
 );
@@ -22,6 +25,9 @@ module cghn_fence_formal_sva
   logic    init_seen_q;
   cl_vec_t fenced_q;
   cl_vec_t ack_q;
+  cl_vec_t owed_q;
+  cl_vec_t leaving_q;
+  cl_vec_t leave_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -31,6 +37,21 @@ module cghn_fence_formal_sva
       init_seen_q <= init_seen_q || sf_all_init_done;
       ack_q       <= hn_cl_coh_ack;
     end
+  end
+
+  // A leave ends with no request in the ingress and no error response queued
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_leave
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q[c]    <= 1'b0;
+        leaving_q[c] <= 1'b0;
+      end else begin
+        owed_q[c]    <= ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
+        leaving_q[c] <= fen_reg_coh_state[c] == COH_LEAVING;
+      end
+    end
+
+    assign leave_end[c] = leaving_q[c] && (fen_reg_coh_state[c] == COH_IDLE);
   end
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fenced
@@ -56,6 +77,9 @@ module cghn_fence_formal_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) fen_all_join == (hn_cl_coh_ack & ~ack_q))
   else $error("cghn_fence: join pulse not at the rise of coh_ack");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (leave_end & owed_q) == '0)
+  else $error("cghn_fence: leave ended with a response owed");
 
 endmodule
 

@@ -55,6 +55,9 @@ bind cghn_fence cghn_fence_formal_sva u_cghn_fence_formal_sva (
     .fen_all_join           (fen_all_join),
     .fen_all_fenced         (fen_all_fenced),
     .fen_reg_coh_state      (fen_reg_coh_state),
+    .ing_fen_req_pending    (ing_fen_req_pending),
+    .ing_fen_err_pending    (ing_fen_err_pending),
+    .rsp_fen_err_pending    (rsp_fen_err_pending),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),
     .reg_fen_unfence_cluster(reg_fen_unfence_cluster)
 );

@@ -28,6 +28,8 @@ module tb_cghn_fence;
   cl_vec_t                      trk_fen_busy;
   cl_vec_t                      trk_fen_own_busy;
   cl_vec_t                      ing_fen_req_pending;
+  cl_vec_t                      ing_fen_err_pending;
+  cl_vec_t                      rsp_fen_err_pending;
   logic                         fen_trk_walk_valid;
   fence_walk_t                  fen_trk_walk;
   logic                         trk_fen_walk_ready;
@@ -74,6 +76,8 @@ module tb_cghn_fence;
       .trk_fen_busy           (trk_fen_busy),
       .trk_fen_own_busy       (trk_fen_own_busy),
       .ing_fen_req_pending    (ing_fen_req_pending),
+      .ing_fen_err_pending    (ing_fen_err_pending),
+      .rsp_fen_err_pending    (rsp_fen_err_pending),
       .fen_trk_walk_valid     (fen_trk_walk_valid),
       .fen_trk_walk           (fen_trk_walk),
       .trk_fen_walk_ready     (trk_fen_walk_ready),
@@ -249,6 +253,8 @@ module tb_cghn_fence;
     trk_fen_busy            = '0;
     trk_fen_own_busy        = '0;
     ing_fen_req_pending     = '0;
+    ing_fen_err_pending     = '0;
+    rsp_fen_err_pending     = '0;
     trk_fen_walk_ready      = 1'b1;
     reg_fen_unfence_valid   = 1'b0;
     reg_fen_unfence_cluster = '0;
@@ -403,6 +409,45 @@ module tb_cghn_fence;
     if (fen_reg_synd_valid || fen_reg_synd_overflow) begin
       fail("log: not empty after the drain");
     end
+
+    // A leave ends only once every error response owed to the cluster has
+    // been sent, in the ingress or the response unit, and once no request
+    // of the cluster is left in the ingress
+    walk_ops               = 0;
+    ing_fen_err_pending[0] = 1'b1;
+    rsp_fen_err_pending[0] = 1'b1;
+    cl_hn_coh_req[0]       = 1'b0;
+    cycles(2);
+    expect_state(0, COH_LEAVING, "leave with error responses owed");
+    wait_walk_done();
+    if (walk_ops != SF_SETS || walk_poison) begin
+      fail($sformatf(
+           "leave walk with error responses owed: %0d ops, poison %0b", walk_ops, walk_poison));
+    end
+    cycles(5);
+    expect_state(0, COH_LEAVING, "leave with error responses in both queues");
+    ing_fen_err_pending[0] = 1'b0;
+    cycles(5);
+    expect_state(0, COH_LEAVING, "leave with an error response in the response unit");
+    rsp_fen_err_pending[0] = 1'b0;
+    ing_fen_req_pending[0] = 1'b1;
+    cycles(5);
+    expect_state(0, COH_LEAVING, "leave with a request in the ingress");
+    ing_fen_req_pending[0] = 1'b0;
+    cycles(2);
+    expect_state(0, COH_IDLE, "leave done once nothing is owed");
+
+    // A fence does not wait for the error responses, which are dropped
+    cl_hn_coh_req[0] = 1'b1;
+    cycles(REQ_CREDITS + 3);
+    expect_state(0, COH_JOINED, "rejoin before a fence");
+    rsp_fen_err_pending[0] = 1'b1;
+    rsp_fen_timeout[0]     = 1'b1;
+    @(negedge clk);
+    rsp_fen_timeout[0] = 1'b0;
+    @(negedge clk);
+    expect_state(0, COH_FENCED, "fence with an error response owed");
+    rsp_fen_err_pending[0] = 1'b0;
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_fence: %0d errors", errors);

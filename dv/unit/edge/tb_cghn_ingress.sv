@@ -55,6 +55,7 @@ module tb_cghn_ingress;
   cl_vec_t    fen_all_active;
   cl_vec_t    fen_all_join;
   cl_vec_t    ing_trk_req_valid;
+  cl_vec_t    ing_fen_err_pending;
   ing_req_t   ing_trk_req                [N_CLUSTERS];
   cl_vec_t    trk_ing_req_ready;
   logic       ing_rsp_err_valid;
@@ -95,6 +96,7 @@ module tb_cghn_ingress;
       .fen_all_active             (fen_all_active),
       .fen_all_join               (fen_all_join),
       .ing_trk_req_valid          (ing_trk_req_valid),
+      .ing_fen_err_pending        (ing_fen_err_pending),
       .ing_trk_req                (ing_trk_req),
       .trk_ing_req_ready          (trk_ing_req_ready),
       .ing_rsp_err_valid          (ing_rsp_err_valid),
@@ -535,6 +537,9 @@ module tb_cghn_ingress;
     rsp_ing_err_ready[c] = 1'b0;
     fill_error_queue(c, 0);
     expect_credits_back(c, "error queue hold: queued refusals");
+    if (ing_fen_err_pending != cl_vec_t'(1 << c)) begin
+      fail($sformatf("error queue hold: error responses owed %0h", ing_fen_err_pending));
+    end
 
     // Three refusals and a good request wait with their credits
     for (int i = 0; i < REQ_CREDITS - 1; i++) begin
@@ -592,6 +597,9 @@ module tb_cghn_ingress;
     end
     expect_quiet("error queue hold");
     expect_credits_back(c, "error queue hold");
+    if (ing_fen_err_pending != '0) begin
+      fail("error queue hold: error responses still owed after the drain");
+    end
     rsp_ing_dat_free_valid[c] = 1'b1;
     rsp_ing_dat_free_txn[c]   = 6'd20;
     @(negedge clk);
@@ -608,6 +616,9 @@ module tb_cghn_ingress;
     rsp_ing_err_ready[c] = 1'b1;
     settle();
     expect_quiet("error queue hold: leave");
+    if (ing_fen_err_pending != '0) begin
+      fail("error queue hold: error responses still owed after the leave");
+    end
     join_cluster(c);
     settle();
     expect_credits_back(c, "error queue hold: rejoin");
