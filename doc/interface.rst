@@ -756,11 +756,22 @@ sent has ended, including those still queued in the ingress, so that a
 write-back sent before ``coh_req`` fell is decided while the cluster still
 owns its line. It then clears the cluster's presence bits with a walk of
 every set, waits for every snoop sent to it to be answered, scrub queries
-included, and for both data beats of every answer that carries data, and
-lowers ``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
-so that requests of the old session have left the home's buffers. The
-cluster may send nothing after ``coh_req`` falls except responses to snoops
-with their data, CompAck and write data of transactions it started before.
+included, and for both data beats of every answer that carries data. It also
+waits until every error response of a refused request of the cluster has been
+sent (section 9.1), and only then lowers ``coh_ack``. After ``coh_ack`` falls
+it stays low for at least five cycles, so that requests of the old session
+have left the home's buffers. The cluster may send nothing after ``coh_req``
+falls except responses to snoops with their data, CompAck and write data of
+transactions it started before.
+
+A cluster that leaves therefore receives the final response of every request
+that it sent before ``coh_req`` fell, error responses included, before
+``coh_ack`` falls. It must keep returning RSP and DAT credits until then. A
+response that waits for a credit is timed as in section 9.3, so a cluster that
+keeps its credits back is fenced and does not hold the leave open. When a
+fence drops ``coh_ack``, the responses still queued for the cluster are
+discarded (section 9.4). No response to a request that was sent before
+``coh_ack`` fell is sent after the cluster joins again.
 
 A block reset clears every state of the block. ``rst_n`` is asserted
 asynchronously, and its release is synchronized to ``clk`` by two register
