@@ -620,13 +620,25 @@ section 8.3) is logged once per write-back, as an illegal entry (source 1,
 error 7) with the write-back's transaction ID and line, and not as bad write
 data. The write grant has already been sent, and both beats are dropped.
 
-Error responses of refused requests wait in a queue of four entries per
-cluster until the cluster has an RSP credit. No error response of a request
-sent with a credit is ever dropped. While the queue of a cluster is full, the
-ingress takes no further REQ flit of that cluster from its input buffer, so
-the cluster's REQ credits come back only as the queue drains. Only a request
-sent without a credit while the queue is full loses its error response, and
-its log entry then carries bit 10 of the identifier (section 13).
+The error responses of requests that the ingress refuses wait for RSP
+credits in two queues of two entries per cluster, one in the ingress and one
+in the response unit. Four error responses of a cluster can therefore wait.
+The response unit sends from this queue and from the queue of the tracker's
+responses in turn while both hold a response. The errors of the checks
+against the snoop filter (7, 8 and 10) are tracker responses and do not use
+these queues. No error response of a request sent with a credit is ever
+dropped. While the ingress queue of a cluster is full, the ingress takes no
+further REQ flit of that cluster from its input buffer, whether the flit
+would pass its checks or not. The REQ credit of a refused request comes back
+once its error response has entered the ingress queue. While the home holds
+no RSP credit of a cluster, the credits of four refused requests therefore
+come back, and the next requests of the cluster wait in the input buffer
+with their credits until an error response leaves. The ingress queue is
+full when all four wait, and it can also be full for a few cycles while the
+error responses of other clusters move to the response unit, which takes
+one a cycle. Only a request sent without a credit while the ingress queue
+is full loses its error response, and its log entry then carries bit 10 of
+the identifier (section 13).
 
 9.2 Error codes
 ---------------
@@ -692,13 +704,19 @@ Fencing cluster F does the following:
   snoop response they wait for has arrived. Their messages to F are dropped.
   When one ends, F alone is removed from its line's entry, the other holders
   and the owner stay, and data it collected that is dirty is written to
-  memory.
-- A granted write-back from F whose data never came poisons the line, and
-  so does an Upgrade by F as the owner of an OW line, because F held the only
-  dirty copy. A unique grant (UC or UD) to F poisons its line once the lookup
-  of F's request has decided it, before the fence. This holds whether the
-  grant reached F, still waited in the home for a credit, or was dropped at
-  the fence, and whether or not its CompAck had arrived, because the snoop
+  memory. This includes the dirty data that an owner passed for a ReadShared
+  of F while it kept the line in O. That owner stays the owner of the OW line
+  with its other sharers, and memory then holds the same value as its copy.
+- A granted write-back from F whose data never came poisons the line when F
+  was the line's owner (UQ or OW) at the lookup, and so does an Upgrade by F
+  as the owner of an OW line, because F held the only dirty copy. A granted
+  write-back of a line that F held only as a sharer (SC, or S under an OW
+  owner), or did not hold, poisons nothing, because memory or the owner has
+  the latest value. The fence walk then clears F's bit as for any holder.
+- A unique grant (UC or UD) to F poisons its line once the lookup of F's
+  request has decided it, before the fence. This holds whether the grant
+  reached F, still waited in the home for a credit, or was dropped at the
+  fence, and whether or not its CompAck had arrived, because the snoop
   filter already names F as the owner. A request of F that had not been
   decided at the fence is discarded and poisons nothing, and a grant of SC
   poisons nothing. After the CompAck the line is one that F owns, and the
@@ -772,6 +790,18 @@ keeps its credits back is fenced and does not hold the leave open. When a
 fence drops ``coh_ack``, the responses still queued for the cluster are
 discarded (section 9.4). No response to a request that was sent before
 ``coh_ack`` fell is sent after the cluster joins again.
+
+A cluster must not lower ``coh_req`` while a ReadShared, ReadUnique or Upgrade
+of its own still waits for its CompData or Comp. The home does not check
+this. Such a read is served as usual, because the leave walk waits for the
+cluster's own requests. The home sends the response, waits for the CompAck,
+which the cluster must still send and which is timed as in section 9.3, and
+only then starts the walk. The walk removes the line from the cluster without
+poisoning it, so the cluster must drop the line. After a UD grant the line's
+only up-to-date copy is then lost and memory keeps an older value, because
+the cluster can no longer send a WriteBackFull. A response that arrived
+before ``coh_req`` fell is the normal case. The cluster writes the line back
+or drops it before it lowers ``coh_req``, and it may send the CompAck after.
 
 A block reset clears every state of the block. ``rst_n`` is asserted
 asynchronously, and its release is synchronized to ``clk`` by two register
