@@ -890,6 +890,11 @@ one line or one resource, or states that the order is free.
        is admitted within a bounded number of retirements.
    * - Requests of a fenced cluster in flight
      - Discarded with no response.
+   * - A leave and error responses still queued for the cluster
+     - Sent before ``coh_ack`` falls, and never after a rejoin (section 10).
+       A fence discards them.
+   * - A leave and a read of the cluster still waiting for its response
+     - The read is served and the leave waits for its CompAck (section 10).
    * - A request for a line that is being moved into the lost-line table
      - A request admitted after the move meets the lost line. One already in
        the snoop filter pipeline is retried, and if the move
