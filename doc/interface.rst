@@ -786,7 +786,8 @@ A cluster that leaves therefore receives the final response of every request
 that it sent before ``coh_req`` fell, error responses included, before
 ``coh_ack`` falls. It must keep returning RSP and DAT credits until then. A
 response that waits for a credit is timed as in section 9.3, so a cluster that
-keeps its credits back is fenced and does not hold the leave open. When a
+keeps its credits back past the limit is fenced and does not hold the leave
+open. When a
 fence drops ``coh_ack``, the responses still queued for the cluster are
 discarded (section 9.4). No response to a request that was sent before
 ``coh_ack`` fell is sent after the cluster joins again.
