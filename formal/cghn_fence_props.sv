@@ -15,6 +15,8 @@ module cghn_fence_props
     input cl_vec_t    ing_fen_req_pending,
     input cl_vec_t    ing_fen_err_pending,
     input cl_vec_t    rsp_fen_err_pending,
+    input cl_vec_t    cl_hn_coh_req,
+    input cl_vec_t    rsp_fen_unique_dirty,
     input logic       reg_fen_unfence_valid,
     input cl_t        reg_fen_unfence_cluster
 );
@@ -26,6 +28,8 @@ module cghn_fence_props
   cl_vec_t owed_q;
   cl_vec_t leaving_q;
   cl_vec_t leave_end;
+  cl_vec_t leave_grant_q;
+  cl_vec_t fenced_now;
   cl_vec_t unfence;
 
   // ==========================================================================
@@ -67,19 +71,30 @@ module cghn_fence_props
     end
   end
 
-  // A leave ends with no request in the ingress and no error response queued
+  // A leave ends with no request in the ingress and no error response
+  // queued, and a UD grant after coh_req fell fences the cluster
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_leave
+    logic owed;
+    logic leave_grant;
+
+    assign owed = ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
+    assign leave_grant = rsp_fen_unique_dirty[c] && ((fen_reg_coh_state[c] == COH_LEAVING)
+        || ((fen_reg_coh_state[c] == COH_JOINED) && !cl_hn_coh_req[c]));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        owed_q[c]    <= 1'b0;
-        leaving_q[c] <= 1'b0;
+        owed_q[c]        <= 1'b0;
+        leaving_q[c]     <= 1'b0;
+        leave_grant_q[c] <= 1'b0;
       end else begin
-        owed_q[c]    <= ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
-        leaving_q[c] <= fen_reg_coh_state[c] == COH_LEAVING;
+        owed_q[c]        <= owed;
+        leaving_q[c]     <= fen_reg_coh_state[c] == COH_LEAVING;
+        leave_grant_q[c] <= leave_grant;
       end
     end
 
-    assign leave_end[c] = leaving_q[c] && (fen_reg_coh_state[c] == COH_IDLE);
+    assign leave_end[c]  = leaving_q[c] && (fen_reg_coh_state[c] == COH_IDLE);
+    assign fenced_now[c] = fen_reg_coh_state[c] == COH_FENCED;
   end
 
   // A cluster stays fenced from its fence until software unfences it.
@@ -106,6 +121,7 @@ module cghn_fence_props
       assert ((hn_cl_coh_ack & fen_all_fenced) == '0);
       assert (fen_all_join == (hn_cl_coh_ack & ~ack_q));
       assert ((leave_end & owed_q) == '0);
+      assert ((leave_grant_q & ~fenced_now) == '0);
     end
   end
 
@@ -122,6 +138,8 @@ bind cghn_fence cghn_fence_props u_cghn_fence_props (
     .ing_fen_req_pending    (ing_fen_req_pending),
     .ing_fen_err_pending    (ing_fen_err_pending),
     .rsp_fen_err_pending    (rsp_fen_err_pending),
+    .cl_hn_coh_req          (cl_hn_coh_req),
+    .rsp_fen_unique_dirty   (rsp_fen_unique_dirty),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),
     .reg_fen_unfence_cluster(reg_fen_unfence_cluster)
 );

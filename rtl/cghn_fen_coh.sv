@@ -20,6 +20,7 @@ module cghn_fen_coh
     output logic       fen_ack_next,
     output logic       fen_all_join,
     output logic       fen_leave_start,
+    output logic       fen_leaving,
     output logic       fen_fence_start
 );
 
@@ -108,6 +109,10 @@ module cghn_fen_coh
   assign fen_leave_start = (fen_state_q == COH_LEAVING) && (state_d == COH_LEAVING)
                         && !leave_walk_q && !fen_own_busy;
   assign fen_fence_start = (fen_state_q != COH_FENCED) && (state_d == COH_FENCED);
+
+  // coh_req has fallen while coh_ack is still high
+  assign fen_leaving = (fen_state_q == COH_LEAVING)
+                    || ((fen_state_q == COH_JOINED) && !cl_hn_coh_req);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

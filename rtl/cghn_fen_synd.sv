@@ -23,6 +23,7 @@ module cghn_fen_synd
     input  cl_vec_t   snp_fen_timeout,
     input  cl_vec_t   trk_fen_timeout,
     input  cl_vec_t   rsp_fen_timeout,
+    input  cl_vec_t   fen_leave_grant,
     input  logic      reg_fen_synd_pop,
     output logic      fen_reg_synd_valid,
     output synd_t     fen_reg_synd,
@@ -36,7 +37,7 @@ module cghn_fen_synd
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned FENCE_SLOT = 4;
   localparam int unsigned COUNT_W = $clog2(SYND_FIFO_DEPTH + 1);
-  localparam int unsigned CAUSE_W = 3;
+  localparam int unsigned CAUSE_W = 4;
   localparam logic [COUNT_W-1:0] ONE_ENTRY = COUNT_W'(1);
 
   logic    [  SLOTS-1:0] slot_valid_q;
@@ -72,6 +73,12 @@ module cghn_fen_synd
   // out. A timeout of a write-data, CompAck or credit wait is logged first as
   // a timeout entry, because only the snoop engine logs its own timeouts.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fence
+    logic [CAUSE_W-1:0] cause_now;
+
+    assign cause_now = {
+      fen_leave_grant[c], rsp_fen_timeout[c], trk_fen_timeout[c], snp_fen_timeout[c]
+    };
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fence_pending_q[c]   <= 1'b0;
@@ -80,7 +87,7 @@ module cghn_fen_synd
       end else if (fen_fence_start[c]) begin
         fence_pending_q[c]   <= 1'b1;
         timeout_pending_q[c] <= rsp_fen_timeout[c] || trk_fen_timeout[c];
-        fence_cause_q[c]     <= {rsp_fen_timeout[c], trk_fen_timeout[c], snp_fen_timeout[c]};
+        fence_cause_q[c]     <= cause_now;
       end else if (fence_pick[c] && slot_ready[FENCE_SLOT]) begin
         if (log_timeout) begin
           timeout_pending_q[c] <= 1'b0;

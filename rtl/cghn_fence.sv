@@ -19,6 +19,7 @@ module cghn_fence
     input  cl_vec_t                      snp_fen_timeout,
     input  cl_vec_t                      trk_fen_timeout,
     input  cl_vec_t                      rsp_fen_timeout,
+    input  cl_vec_t                      rsp_fen_unique_dirty,
     input  cl_vec_t                      trk_fen_busy,
     input  cl_vec_t                      trk_fen_own_busy,
     input  cl_vec_t                      ing_fen_req_pending,
@@ -58,8 +59,13 @@ module cghn_fence
   cl_vec_t walk_done;
   cl_vec_t leave_start;
   cl_vec_t fence_start;
+  cl_vec_t leaving;
+  cl_vec_t leave_grant;
 
-  assign timeout = snp_fen_timeout | trk_fen_timeout | rsp_fen_timeout;
+  // A UD grant that reaches a cluster after its coh_req fell cannot be
+  // written back, so the cluster is fenced and the fence poisons the line.
+  assign leave_grant = rsp_fen_unique_dirty & leaving;
+  assign timeout     = snp_fen_timeout | trk_fen_timeout | rsp_fen_timeout | leave_grant;
 
   // ==========================================================================
   // Cluster handshakes
@@ -87,6 +93,7 @@ module cghn_fence
         .fen_ack_next    (fen_all_ack_next[c]),
         .fen_all_join    (fen_all_join[c]),
         .fen_leave_start (leave_start[c]),
+        .fen_leaving     (leaving[c]),
         .fen_fence_start (fence_start[c])
     );
 
@@ -156,6 +163,7 @@ module cghn_fence
       .snp_fen_timeout      (snp_fen_timeout),
       .trk_fen_timeout      (trk_fen_timeout),
       .rsp_fen_timeout      (rsp_fen_timeout),
+      .fen_leave_grant      (leave_grant),
       .reg_fen_synd_pop     (reg_fen_synd_pop),
       .fen_reg_synd_valid   (fen_reg_synd_valid),
       .fen_reg_synd         (fen_reg_synd),

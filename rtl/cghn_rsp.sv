@@ -35,7 +35,8 @@ module cghn_rsp
     input  cl_vec_t   fen_all_join,
     input  cl_vec_t   fen_all_fenced,
     input  logic      fen_all_tick,
-    output cl_vec_t   rsp_fen_timeout
+    output cl_vec_t   rsp_fen_timeout,
+    output cl_vec_t   rsp_fen_unique_dirty
 );
 
   localparam int unsigned RSP_QUEUE_DEPTH = 4;
@@ -143,6 +144,15 @@ module cghn_rsp
   end
 
   assign rsp_fen_timeout = rspq_timeout | datq_timeout;
+
+  // A UD grant at the port, from its Comp or the first beat of its CompData
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_unique_dirty
+    assign rsp_fen_unique_dirty[c] =
+        (hn_cl_dat_valid[c] && (hn_cl_dat_flit[c].beat == 1'b0)
+        && (hn_cl_dat_flit[c].grant == GRANT_UD))
+        || (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
+        && (hn_cl_rsp_flit[c].grant == GRANT_UD));
+  end
 
   // ==========================================================================
   // Sent entries

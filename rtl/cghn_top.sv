@@ -152,6 +152,7 @@ module cghn_top
   cl_vec_t                         ing_fen_req_pending;
   cl_vec_t                         ing_fen_err_pending;
   cl_vec_t                         rsp_fen_err_pending;
+  cl_vec_t                         rsp_fen_unique_dirty;
   cl_vec_t                         trk_fen_timeout;
   logic                            scr_trk_probe_valid;
   set_t                            scr_trk_probe_set;
@@ -576,7 +577,8 @@ module cghn_top
       .fen_all_join (fen_all_join),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
-      .rsp_fen_timeout (rsp_fen_timeout)
+      .rsp_fen_timeout (rsp_fen_timeout),
+      .rsp_fen_unique_dirty (rsp_fen_unique_dirty)
   );
 
   cghn_fence u_fence (
@@ -594,6 +596,7 @@ module cghn_top
       .snp_fen_timeout (snp_fen_timeout),
       .trk_fen_timeout (trk_fen_timeout),
       .rsp_fen_timeout (rsp_fen_timeout),
+      .rsp_fen_unique_dirty (rsp_fen_unique_dirty),
       .trk_fen_busy (top_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),
       .ing_fen_req_pending (ing_fen_req_pending),

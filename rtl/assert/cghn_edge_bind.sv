@@ -68,6 +68,7 @@ bind cghn_fence cghn_fence_chk u_cghn_fence_chk (
     .ing_fen_req_pending    (ing_fen_req_pending),
     .ing_fen_err_pending    (ing_fen_err_pending),
     .rsp_fen_err_pending    (rsp_fen_err_pending),
+    .rsp_fen_unique_dirty   (rsp_fen_unique_dirty),
     .fen_all_join           (fen_all_join),
     .fen_all_fenced         (fen_all_fenced),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),

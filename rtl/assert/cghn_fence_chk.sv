@@ -16,6 +16,7 @@ module cghn_fence_chk
     input cl_vec_t     ing_fen_req_pending,
     input cl_vec_t     ing_fen_err_pending,
     input cl_vec_t     rsp_fen_err_pending,
+    input cl_vec_t     rsp_fen_unique_dirty,
     input cl_vec_t     fen_all_join,
     input cl_vec_t     fen_all_fenced,
     input logic        reg_fen_unfence_valid,
@@ -79,6 +80,14 @@ module cghn_fence_chk
         !ing_fen_err_pending[c] && !rsp_fen_err_pending[c]
     ))
     else $error("cghn_fence: cluster %0d left with an error response owed", c);
+
+    // Checked on the state of the cycle before, kept by hand as above
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rsp_fen_unique_dirty[c]
+    ) && ((state_q == COH_LEAVING) || ((state_q == COH_JOINED) && !$past(
+        cl_hn_coh_req[c]
+    ))) |-> state == COH_FENCED)
+    else $error("cghn_fence: cluster %0d not fenced for a UD grant after coh_req fell", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) hn_cl_coh_ack[c] |-> sf_all_init_done)
     else $error("cghn_fence: cluster %0d acked before init done", c);

@@ -18,6 +18,8 @@ module cghn_fence_formal_sva
     input cl_vec_t    ing_fen_req_pending,
     input cl_vec_t    ing_fen_err_pending,
     input cl_vec_t    rsp_fen_err_pending,
+    input cl_vec_t    cl_hn_coh_req,
+    input cl_vec_t    rsp_fen_unique_dirty,
     input logic       reg_fen_unfence_valid,
     input cl_t        reg_fen_unfence_cluster
 );
@@ -28,6 +30,8 @@ module cghn_fence_formal_sva
   cl_vec_t owed_q;
   cl_vec_t leaving_q;
   cl_vec_t leave_end;
+  cl_vec_t leave_grant_q;
+  cl_vec_t fenced_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -39,19 +43,30 @@ module cghn_fence_formal_sva
     end
   end
 
-  // A leave ends with no request in the ingress and no error response queued
+  // A leave ends with no request in the ingress and no error response
+  // queued, and a UD grant after coh_req fell fences the cluster
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_leave
+    logic owed;
+    logic leave_grant;
+
+    assign owed = ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
+    assign leave_grant = rsp_fen_unique_dirty[c] && ((fen_reg_coh_state[c] == COH_LEAVING)
+        || ((fen_reg_coh_state[c] == COH_JOINED) && !cl_hn_coh_req[c]));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        owed_q[c]    <= 1'b0;
-        leaving_q[c] <= 1'b0;
+        owed_q[c]        <= 1'b0;
+        leaving_q[c]     <= 1'b0;
+        leave_grant_q[c] <= 1'b0;
       end else begin
-        owed_q[c]    <= ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
-        leaving_q[c] <= fen_reg_coh_state[c] == COH_LEAVING;
+        owed_q[c]        <= owed;
+        leaving_q[c]     <= fen_reg_coh_state[c] == COH_LEAVING;
+        leave_grant_q[c] <= leave_grant;
       end
     end
 
-    assign leave_end[c] = leaving_q[c] && (fen_reg_coh_state[c] == COH_IDLE);
+    assign leave_end[c]  = leaving_q[c] && (fen_reg_coh_state[c] == COH_IDLE);
+    assign fenced_now[c] = fen_reg_coh_state[c] == COH_FENCED;
   end
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fenced
@@ -80,6 +95,9 @@ module cghn_fence_formal_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) (leave_end & owed_q) == '0)
   else $error("cghn_fence: leave ended with a response owed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (leave_grant_q & ~fenced_now) == '0)
+  else $error("cghn_fence: UD grant after coh_req fell without a fence");
 
 endmodule
 

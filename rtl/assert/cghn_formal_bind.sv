@@ -58,6 +58,8 @@ bind cghn_fence cghn_fence_formal_sva u_cghn_fence_formal_sva (
     .ing_fen_req_pending    (ing_fen_req_pending),
     .ing_fen_err_pending    (ing_fen_err_pending),
     .rsp_fen_err_pending    (rsp_fen_err_pending),
+    .cl_hn_coh_req          (cl_hn_coh_req),
+    .rsp_fen_unique_dirty   (rsp_fen_unique_dirty),
     .reg_fen_unfence_valid  (reg_fen_unfence_valid),
     .reg_fen_unfence_cluster(reg_fen_unfence_cluster)
 );

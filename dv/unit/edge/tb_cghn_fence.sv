@@ -25,6 +25,7 @@ module tb_cghn_fence;
   cl_vec_t                      snp_fen_timeout;
   cl_vec_t                      trk_fen_timeout;
   cl_vec_t                      rsp_fen_timeout;
+  cl_vec_t                      rsp_fen_unique_dirty;
   cl_vec_t                      trk_fen_busy;
   cl_vec_t                      trk_fen_own_busy;
   cl_vec_t                      ing_fen_req_pending;
@@ -73,6 +74,7 @@ module tb_cghn_fence;
       .snp_fen_timeout        (snp_fen_timeout),
       .trk_fen_timeout        (trk_fen_timeout),
       .rsp_fen_timeout        (rsp_fen_timeout),
+      .rsp_fen_unique_dirty   (rsp_fen_unique_dirty),
       .trk_fen_busy           (trk_fen_busy),
       .trk_fen_own_busy       (trk_fen_own_busy),
       .ing_fen_req_pending    (ing_fen_req_pending),
@@ -250,6 +252,7 @@ module tb_cghn_fence;
     snp_fen_timeout         = '0;
     trk_fen_timeout         = '0;
     rsp_fen_timeout         = '0;
+    rsp_fen_unique_dirty    = '0;
     trk_fen_busy            = '0;
     trk_fen_own_busy        = '0;
     ing_fen_req_pending     = '0;
@@ -448,6 +451,70 @@ module tb_cghn_fence;
     @(negedge clk);
     expect_state(0, COH_FENCED, "fence with an error response owed");
     rsp_fen_err_pending[0] = 1'b0;
+    cycles(4);
+    for (int i = 0; i < 2; i++) begin
+      if (!fen_reg_synd_valid || fen_reg_synd.cluster != 4'd0 || fen_reg_synd.ident != 12'b100
+          || fen_reg_synd.src != ((i == 0) ? SYN_TIMEOUT : SYN_FENCE)) begin
+        fail($sformatf("fence with an error response owed: log entry %0d wrong", i));
+      end
+      reg_fen_synd_pop = 1'b1;
+      @(negedge clk);
+      reg_fen_synd_pop = 1'b0;
+      @(negedge clk);
+    end
+
+    // A UD grant fences its cluster once coh_req has fallen, in the cycle
+    // of the fall as well, and with a fence entry of its own
+    rsp_fen_unique_dirty[1] = 1'b1;
+    @(negedge clk);
+    rsp_fen_unique_dirty[1] = 1'b0;
+    cycles(4);
+    expect_state(1, COH_JOINED, "UD grant while joined");
+    if (fen_reg_synd_valid) begin
+      fail("UD grant while joined: log entry");
+    end
+    cl_hn_coh_req[1]        = 1'b0;
+    rsp_fen_unique_dirty[1] = 1'b1;
+    @(negedge clk);
+    rsp_fen_unique_dirty[1] = 1'b0;
+    expect_state(1, COH_FENCED, "UD grant in the cycle coh_req falls");
+    cycles(4);
+    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_FENCE || fen_reg_synd.cluster != 4'd1
+        || fen_reg_synd.ident != 12'b1000) begin
+      fail("UD grant in the cycle coh_req falls: no fence entry of its own");
+    end
+    reg_fen_synd_pop = 1'b1;
+    @(negedge clk);
+    reg_fen_synd_pop = 1'b0;
+    @(negedge clk);
+    if (fen_reg_synd_valid) begin
+      fail("UD grant in the cycle coh_req falls: a second log entry");
+    end
+
+    // Later in the leave too, while the walk waits for the cluster's read
+    wait_walk_done();
+    cl_hn_coh_req[0] = 1'b0;
+    cycles(2);
+    unfence(0);
+    cl_hn_coh_req[0] = 1'b1;
+    cycles(REQ_CREDITS + 3);
+    expect_state(0, COH_JOINED, "rejoin after the fences");
+    trk_fen_busy[0]     = 1'b1;
+    trk_fen_own_busy[0] = 1'b1;
+    cl_hn_coh_req[0]    = 1'b0;
+    cycles(5);
+    expect_state(0, COH_LEAVING, "leave with a read outstanding");
+    rsp_fen_unique_dirty[0] = 1'b1;
+    @(negedge clk);
+    rsp_fen_unique_dirty[0] = 1'b0;
+    expect_state(0, COH_FENCED, "UD grant during the leave");
+    trk_fen_busy[0]     = 1'b0;
+    trk_fen_own_busy[0] = 1'b0;
+    cycles(4);
+    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_FENCE || fen_reg_synd.cluster != 4'd0
+        || fen_reg_synd.ident != 12'b1000) begin
+      fail("UD grant during the leave: no fence entry");
+    end
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_fence: %0d errors", errors);
