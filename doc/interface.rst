@@ -793,16 +793,22 @@ discarded (section 9.4). No response to a request that was sent before
 ``coh_ack`` fell is sent after the cluster joins again.
 
 A cluster must not lower ``coh_req`` while a ReadShared, ReadUnique or Upgrade
-of its own still waits for its CompData or Comp. The home does not check
-this. Such a read is served as usual, because the leave walk waits for the
-cluster's own requests. The home sends the response, waits for the CompAck,
-which the cluster must still send and which is timed as in section 9.3, and
-only then starts the walk. The walk removes the line from the cluster without
-poisoning it, so the cluster must drop the line. After a UD grant the line's
-only up-to-date copy is then lost and memory keeps an older value, because
-the cluster can no longer send a WriteBackFull. A response that arrived
+of its own still waits for its CompData or Comp. Such a read is still served,
+because the leave walk waits for the cluster's own requests. A grant of SC or
+UC loses nothing. The home sends the response, waits for the CompAck, which
+the cluster must still send and which is timed as in section 9.3, and then
+starts the walk, which removes the line from the cluster without poisoning
+it, so the cluster must drop the line. A grant of UD gives the cluster the
+only up-to-date copy, which it can no longer write back. The home therefore
+fences a cluster when a Comp UD, or beat 0 of a CompData UD, is valid on its
+port in a cycle in which its ``coh_req`` is low, or after ``coh_req`` has
+fallen while ``coh_ack`` is still high. ``coh_ack`` falls in the next cycle,
+and beat 1 is not sent. The fence entry carries bit 11 of word 0 and has no
+timeout entry before it (section 13.1), and the line is poisoned as for any
+unique grant to a fenced cluster (section 9.4). A response that arrived
 before ``coh_req`` fell is the normal case. The cluster writes the line back
-or drops it before it lowers ``coh_req``, and it may send the CompAck after.
+or drops it before it lowers ``coh_req``, and it may send the CompAck
+after.
 
 A block reset clears every state of the block. ``rst_n`` is asserted
 asynchronously, and its release is synchronized to ``clk`` by two register
@@ -895,7 +901,8 @@ one line or one resource, or states that the order is free.
      - Sent before ``coh_ack`` falls, and never after a rejoin (section 10).
        A fence discards them.
    * - A leave and a read of the cluster still waiting for its response
-     - The read is served and the leave waits for its CompAck (section 10).
+     - The read is served and the leave waits for its CompAck. A UD grant
+       fences the cluster instead (section 10).
    * - A request for a line that is being moved into the lost-line table
      - A request admitted after the move meets the lost line. One already in
        the snoop filter pipeline is retried, and if the move
@@ -955,11 +962,12 @@ cluster in bits 23:20 and an identifier in bits 19:8 (the transaction ID for
 an ingress error, the tracker index for a transaction error or a memory
 error, the set for a set-full error, and for a fence the waits that timed
 out: bit 8 a snoop response, bit 9 write data, of a write-back or of a
-snoop, or CompAck, bit 10 a downstream credit). Word 1 holds the line
-number. A fence caused by a wait other than a
-snoop is logged as a timeout entry followed by the fence entry, and a snoop
-timeout is logged by itself when it happens. An entry that arrives while the
-log is full is lost and sets the overflow flag.
+snoop, or CompAck, bit 10 a downstream credit, and bit 11 a UD grant sent
+after ``coh_req`` fell, section 10). Word 1 holds the line number. A fence
+caused by a wait other than a snoop is logged as a timeout entry followed by
+the fence entry, and a snoop timeout is logged by itself when it happens. A
+fence for a UD grant is logged by its fence entry alone. An entry that
+arrives while the log is full is lost and sets the overflow flag.
 
 A memory read error names the requester of the read. A memory write error
 names the cluster that sent the data written: the requester of a

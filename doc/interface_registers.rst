@@ -127,7 +127,7 @@ the request took effect.
 For entries of the ingress, identifier bit 11 marks an entry logged after
 earlier entries of the same cluster and channel were lost, and bit 10 marks a
 request sent without a credit whose error response was dropped because the
-cluster's error queue was full (section 9.1). The identifier holds the
+cluster's ingress error queue was full (section 9.1). The identifier holds the
 transaction ID in bits 5:0 for a refused request, and the tracker index for a
 bad SRSP or WDAT flit.
 
