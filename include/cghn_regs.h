@@ -109,6 +109,12 @@
 #define CGHN_SYND_IDENT_RESP_LOST  0x400u
 #define CGHN_SYND_IDENT_SYND_LOST  0x800u
 
+/* Identifier bits of timeout and fence entries */
+#define CGHN_SYND_IDENT_SNOOP      0x001u
+#define CGHN_SYND_IDENT_WDAT_ACK   0x002u
+#define CGHN_SYND_IDENT_CREDIT     0x004u
+#define CGHN_SYND_IDENT_LEAVE_UD   0x008u
+
 /* Syndrome sources */
 #define CGHN_SYN_INGRESS           0u
 #define CGHN_SYN_ILLEGAL           1u
