@@ -13,6 +13,7 @@ module cghn_rsp
     input  logic      ing_rsp_err_valid,
     input  ing_err_t  ing_rsp_err,
     output cl_vec_t   rsp_ing_err_ready,
+    output cl_vec_t   rsp_fen_err_pending,
     output trk_vec_t  rsp_trk_sent,
     output cl_vec_t   rsp_ing_rsp_free_valid,
     output txid_t     rsp_ing_rsp_free_txn  [N_CLUSTERS],
@@ -34,7 +35,8 @@ module cghn_rsp
     input  cl_vec_t   fen_all_join,
     input  cl_vec_t   fen_all_fenced,
     input  logic      fen_all_tick,
-    output cl_vec_t   rsp_fen_timeout
+    output cl_vec_t   rsp_fen_timeout,
+    output cl_vec_t   rsp_fen_unique_dirty
 );
 
   localparam int unsigned RSP_QUEUE_DEPTH = 4;
@@ -93,6 +95,7 @@ module cghn_rsp
         .ing_rsp_push_txn  (ing_rsp_err.txn_id),
         .ing_rsp_push_err  (ing_rsp_err.err),
         .rsp_ing_push_ready(rsp_ing_err_ready[c]),
+        .rsp_err_pending   (rsp_fen_err_pending[c]),
         .hn_cl_rsp_valid   (hn_cl_rsp_valid[c]),
         .hn_cl_rsp_flit    (hn_cl_rsp_flit[c]),
         .cl_hn_rsp_credit  (cl_hn_rsp_credit[c]),
@@ -141,6 +144,15 @@ module cghn_rsp
   end
 
   assign rsp_fen_timeout = rspq_timeout | datq_timeout;
+
+  // A UD grant at the port, from its Comp or the first beat of its CompData
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_unique_dirty
+    assign rsp_fen_unique_dirty[c] =
+        (hn_cl_dat_valid[c] && (hn_cl_dat_flit[c].beat == 1'b0)
+        && (hn_cl_dat_flit[c].grant == GRANT_UD))
+        || (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
+        && (hn_cl_rsp_flit[c].grant == GRANT_UD));
+  end
 
   // ==========================================================================
   // Sent entries
