@@ -306,9 +306,10 @@ fixes found by the seed sweep and by the rule tests. Rows R1 to R7 were
 worked against the admission register as it was written. A second, separate
 reading of its RTL worked rows R14 to R19 and found the two leave faults.
 Rows R20 to R26 were worked by reading the leave walk against each live
-transaction kind of another cluster, with a directed test for each. The
-other rows are faults that a test showed, each with the test that failed
-before its fix.
+transaction kind of another cluster, with a directed test for each. Rows R30
+and R31 were found by reading the leave against the points on which the
+specification had been silent. The other rows are faults that a test showed,
+each with the test that failed before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -532,6 +533,24 @@ before its fix.
      - lost response, hang of those IDs
      - Each cluster's REQ channel has an input buffer ahead of the
        transaction ID check, held while the error queue is full. Only a
-       refusal sent without a credit can be dropped, and a fence or leave
-       clears the buffer and the queue.
+       refusal sent without a credit can be dropped, and a fence clears the
+       buffer and the queue.
      - case_spec_error_queue, tb_cghn_ingress, formal cghn_ingress
+   * - R30
+     - A cluster lowers ``coh_req`` while error responses of its refused
+       requests wait for RSP credits in the ingress or response queues.
+     - lost response
+     - The leave ends only once both error queues of the cluster are empty.
+       A cluster that holds its credits past the timeout is fenced, and the
+       fence drops the queued responses.
+     - leave_error_queue, leave_error_queue_fence, tb_cghn_fence, formal
+       cghn_fence
+   * - R31
+     - A cluster lowers ``coh_req`` with a ReadUnique outstanding, and the
+       dirty data of the previous owner reaches it with a UD grant, which it
+       can no longer write back. The leave walk cleared the line.
+     - data loss
+     - A Comp or CompData UD sent to a cluster whose ``coh_req`` has fallen
+       fences the cluster (fence cause bit 11), and the fence poisons the
+       line as for any unique grant.
+     - tb_cghn_fence, formal cghn_fence
