@@ -434,6 +434,17 @@ queries included, to the fence unit. A leave ends only once none of its
 snoops is pending, so no answer of the old session is owed when ``coh_ack``
 falls.
 
+The fence unit ends a leave only when, besides the snoops, the cluster has no
+request in the ingress, no tracker entry and no error response waiting in
+the ingress or response queues. A Comp or CompData UD that the response unit
+sends to a cluster whose ``coh_req`` has already fallen fences the cluster,
+because the cluster can no longer write the line back.
+
+The first expiring entry is found by a prefix OR of log depth, and the
+timeout entry's payload is an AND-OR over its one-hot result. An SRSP answer
+of the same cycle decides which entries expire, and an increment pick with an
+index mux missed the clock at 128 entries.
+
 The storage and selection of the send ports at the default build are given
 below.
 
