@@ -181,28 +181,46 @@ the testbench knows. The reference model keeps the presence bits as the
 specification sets and clears them (stale bits included): a grant adds the
 requester, UC or UD leaves it alone, an answer of I, an Evict, a
 write-back, CleanInvalid and MakeInvalid clear bits, and a fence or leave
-clears the cluster everywhere. A read or Upgrade is checked exactly when no
-other request, snoop or scrub query of its line was seen from 64 cycles
-before it until its response, no poison or memory error touches the line,
-no fence or leave happened in the last ``SF_SETS`` cycles, and no earlier
-error or illegal write-back left the presence bits in doubt. Its snoops are
-those that carried its tracker index.
+clears the cluster everywhere. A read, Upgrade, CleanShared, CleanInvalid
+or MakeInvalid is checked exactly when no other request, snoop or scrub
+query of its line was seen from 64 cycles before it until its response, no
+poison or memory error touches the line, no fence or leave happened in the
+last ``SF_SETS`` cycles, and no earlier error or illegal write-back left the
+presence bits in doubt. Its snoops are those that carried its tracker index.
+A cluster that holds the line E, M or O at issue is the owner that the snoop
+filter names, because only a request, a snoop or a write-back, all seen at
+the ports, can remove it. An owner that dropped its line silently is still
+named, and the model cannot tell its entry from SC.
 
-The exact checks are listed below.
+The exact checks are listed below. "Owned" means that a cluster other than
+the requester held the line E, M or O at issue, and for maintenance
+requests the requester counts as well (rule 6 of section 8.3).
 
 ==========================================  =============================================
 Request and state at issue                  Checked exactly
 ==========================================  =============================================
-any                                         no cluster without a presence bit is snooped
+any read or Upgrade                         no cluster without a presence bit is snooped
+ReadShared, owned                           the owner alone is snooped
 ReadShared, no other presence bit           UC, no snoop, one memory read
 ReadShared, others present, none snooped    SC, one memory read
 ReadShared, one owner snooped, data         SnpShared only, SC, no memory read
 ReadShared, one owner snooped, miss         SnpShared only, UC, one memory read
-ReadUnique                                  every other presence bit snooped with
-                                            SnpUnique or SnpInvalid, UD exactly when
-                                            dirty data passed, UC with one memory read
-                                            when no other bit is present
-Upgrade answered by Comp                    SnpInvalid to every other presence bit
+ReadUnique, Upgrade answered by CompData    every other presence bit snooped with
+                                            SnpUnique or SnpInvalid, and only with
+                                            SnpUnique when owned, UD exactly when dirty data
+                                            passed, UC when no other bit is present, one
+                                            memory read unless snoop data passed and
+                                            none when it did
+Upgrade answered by Comp                    SnpInvalid to every other presence bit, no
+                                            memory read
+CleanShared                                 SnpCleanShared only, to at most one cluster,
+                                            to the owner when owned, no memory read
+CleanInvalid                                every presence bit snooped, the requester's
+                                            included, with SnpInvalid or SnpCleanInvalid,
+                                            and only with SnpCleanInvalid when owned, no
+                                            memory read
+MakeInvalid                                 SnpInvalid to every presence bit, the
+                                            requester's included, no memory read
 ==========================================  =============================================
 
 Every other response is checked for legality only: the granted state

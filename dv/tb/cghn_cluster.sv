@@ -35,6 +35,7 @@ package cghn_cluster_pkg;
     bit         crossed;
     int         synd_tag = -1;
     cl_vec_t    presence_at_issue;
+    cl_vec_t    owners_at_issue;
     bit         alone_at_issue;
     longint     sent;
     bit         home_done;
@@ -425,6 +426,7 @@ package cghn_cluster_pkg;
           txn.alone_at_issue = rm.pending[line] == 0;
           rm.pending[line]++;
           txn.presence_at_issue = rm.presence_of(line);
+          txn.owners_at_issue = rm.owners_of(line);
           rm.note(line, id, NOTE_REQUEST, int'(op), -1, CL_I, WDAT_INVALID);
           if (txn.expect_err == ERR_NONE) start_request(txn, fault);
         end
@@ -741,7 +743,7 @@ package cghn_cluster_pkg;
       if (state != CL_S) rm.check_sole(id, line, txn.grant.name());
       if (txn.alone_at_issue) begin
         rm.exact_check(id, txn.op, line, txn.issued, txn.trk_idx, 1'b1, txn.grant,
-                       txn.presence_at_issue);
+                       txn.presence_at_issue, txn.owners_at_issue);
       end
 
       queue_ack(txn.trk_idx);
@@ -842,7 +844,7 @@ package cghn_cluster_pkg;
           rm.check_sole(id, line, flit.grant.name());
           if (txn.alone_at_issue) begin
             rm.exact_check(id, txn.op, line, txn.issued, flit.trk_idx, 1'b0, flit.grant,
-                           txn.presence_at_issue);
+                           txn.presence_at_issue, txn.owners_at_issue);
           end
           cover_event(flit.grant == GRANT_UD ? EV_UPGRADE_COMP_UD : EV_UPGRADE_COMP_UC);
           queue_ack(flit.trk_idx);
@@ -855,16 +857,16 @@ package cghn_cluster_pkg;
           if (txn.crossed && state_of(line) != CL_I) drop(line);
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
-        REQ_CLEAN_SHARED: begin
-          cover_event(EV_CLEAN_SHARED);
-          finish(txn, END_COMP, flit.grant, ERR_NONE);
-        end
-        REQ_CLEAN_INVALID: begin
-          cover_event(EV_CLEAN_INVALID);
-          finish(txn, END_COMP, flit.grant, ERR_NONE);
-        end
-        REQ_MAKE_INVALID: begin
-          cover_event(EV_MAKE_INVALID);
+        REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
+          case (txn.op)
+            REQ_CLEAN_SHARED:  cover_event(EV_CLEAN_SHARED);
+            REQ_CLEAN_INVALID: cover_event(EV_CLEAN_INVALID);
+            default:           cover_event(EV_MAKE_INVALID);
+          endcase
+          if (txn.alone_at_issue) begin
+            rm.exact_check(id, txn.op, line, txn.issued, flit.trk_idx, 1'b0, flit.grant,
+                           txn.presence_at_issue, txn.owners_at_issue);
+          end
           finish(txn, END_COMP, flit.grant, ERR_NONE);
         end
         default: begin

@@ -717,13 +717,18 @@ package cghn_ref_pkg;
       return evidence;
     endfunction
 
-    // Checks the outcome that the outcome table fixes for a read or Upgrade
-    // that met no other request, snoop or scrub query of its line. The
-    // caller leaves out a request that found another one pending. The
-    // snoops of the transaction are those that carried its tracker index.
+    // Checks the outcome that the outcome table fixes for a read, Upgrade or
+    // maintenance request that met no other request, snoop or scrub query of
+    // its line. The caller leaves out a request that found another one
+    // pending. The snoops of the transaction are those that carried its
+    // tracker index. An E, M or O holder at issue is the owner that the snoop
+    // filter names, because only a request, a snoop or a write-back removes
+    // it, and each of those shows on the ports.
     function void exact_check(int cluster, logic [3:0] op, line_key_t line, longint issued,
-                              trk_t trk_idx, bit with_data, grant_e grant, cl_vec_t at_issue);
+                              trk_t trk_idx, bit with_data, grant_e grant, cl_vec_t at_issue,
+                              cl_vec_t owners_at_issue);
       cl_vec_t others;
+      cl_vec_t owners;
       cl_vec_t snooped;
       int      snoop_ops;
       bit      data_seen;
@@ -732,7 +737,10 @@ package cghn_ref_pkg;
       int      reads;
       string   where;
 
-      if (!(op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
+      if (!(op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_CLEAN_SHARED,
+                       REQ_CLEAN_INVALID, REQ_MAKE_INVALID})) begin
+        return;
+      end
       if (issued < unsettled_until + ALONE_MARGIN) return;
       if (presence_doubt.exists(line) || poison_dirty.exists(line) || poison_after.exists(line) ||
           poison_may.exists(line) || mem_read_error.exists(line) ||
@@ -771,13 +779,26 @@ package cghn_ref_pkg;
 
       exact_checks++;
       others = at_issue & ~(cl_vec_t'(1) << cluster);
-      where = $sformatf("cluster %0d op %0d line %h, presence %b, snooped %b, reads %0d, grant %s",
-                        cluster, op, line, others, snooped, reads, grant.name());
-      if (snooped & ~others) fail({"exact: a cluster without a presence bit was snooped, ", where});
+      owners = owners_at_issue & ~(cl_vec_t'(1) << cluster);
+      where = {$sformatf("cluster %0d op %0d line %h, presence %b, owners %b, ", cluster, op, line,
+                         at_issue, owners_at_issue),
+               $sformatf("snooped %b, snoops %b, reads %0d, grant %s", snooped, snoop_ops, reads,
+                         grant.name())};
+
+      // Maintenance requests snoop the requester as well
+      if (op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID}) begin
+        if (snooped & ~at_issue) fail({"exact: a cluster without a presence bit was snooped, ", where});
+        if (reads != 0) fail({"exact: a maintenance request read memory, ", where});
+      end else if (snooped & ~others) begin
+        fail({"exact: a cluster without a presence bit was snooped, ", where});
+      end
 
       case (op)
         REQ_READ_SHARED: begin
           if (snoop_ops & ~(1 << SNP_SHARED)) fail({"exact: ReadShared sent a snoop other than SnpShared, ", where});
+          if (owners != '0 && snooped != owners) begin
+            fail({"exact: ReadShared must snoop the owner and nobody else, ", where});
+          end
           if (others == '0) begin
             if (grant != GRANT_UC || snooped != '0 || reads != 1) begin
               fail({"exact: ReadShared with no other presence bit must read memory once and get UC, ", where});
@@ -800,26 +821,66 @@ package cghn_ref_pkg;
             end
           end
         end
-        REQ_READ_UNIQUE: begin
-          if (snoop_ops & ~((1 << SNP_UNIQUE) | (1 << SNP_INVALID))) begin
-            fail({"exact: ReadUnique sent a snoop other than SnpUnique or SnpInvalid, ", where});
+        REQ_READ_UNIQUE, REQ_UPGRADE: begin
+          if (op == REQ_READ_UNIQUE || with_data) begin
+            if (snoop_ops & ~((1 << SNP_UNIQUE) | (1 << SNP_INVALID))) begin
+              fail({"exact: ReadUnique sent a snoop other than SnpUnique or SnpInvalid, ", where});
+            end
+            if (snooped != others) fail({"exact: ReadUnique must snoop every other presence bit, ", where});
+            if (owners != '0 && (snoop_ops & (1 << SNP_INVALID))) begin
+              fail({"exact: ReadUnique of an owned line must snoop with SnpUnique, ", where});
+            end
+            if (others == '0 && grant != GRANT_UC) begin
+              fail({"exact: ReadUnique with no other presence bit must get UC, ", where});
+            end
+            if (reads != (data_seen ? 0 : 1)) begin
+              fail({"exact: ReadUnique must read memory once unless snoop data passed, ", where});
+            end
+            if ((grant == GRANT_UD) != dirty_seen) begin
+              fail({"exact: ReadUnique grant must be UD exactly when dirty data passed, ", where});
+            end
+          end else begin
+            if (snoop_ops & ~(1 << SNP_INVALID)) fail({"exact: Upgrade sent a snoop other than SnpInvalid, ", where});
+            if (snooped != others) fail({"exact: Upgrade must snoop every other presence bit, ", where});
+            if (reads != 0) fail({"exact: Upgrade answered by Comp read memory, ", where});
           end
-          if (snooped != others) fail({"exact: ReadUnique must snoop every other presence bit, ", where});
-          if (others == '0 && (grant != GRANT_UC || reads != 1)) begin
-            fail({"exact: ReadUnique with no other presence bit must read memory once and get UC, ",
+        end
+        REQ_CLEAN_SHARED: begin
+          if (snoop_ops & ~(1 << SNP_CLEAN_SHARED)) begin
+            fail({"exact: CleanShared sent a snoop other than SnpCleanShared, ", where});
+          end
+          if ($countones(snooped) > 1) fail({"exact: CleanShared snooped more than one cluster, ", where});
+          if (owners_at_issue != '0 && snooped != owners_at_issue) begin
+            fail({"exact: CleanShared must snoop the owner, ", where});
+          end
+        end
+        REQ_CLEAN_INVALID: begin
+          if (snoop_ops & ~((1 << SNP_INVALID) | (1 << SNP_CLEAN_INVALID))) begin
+            fail({"exact: CleanInvalid sent a snoop other than SnpInvalid or SnpCleanInvalid, ",
                   where});
           end
-          if ((grant == GRANT_UD) != dirty_seen) begin
-            fail({"exact: ReadUnique grant must be UD exactly when dirty data passed, ", where});
+          if (snooped != at_issue) fail({"exact: CleanInvalid must snoop every presence bit, ", where});
+          if (owners_at_issue != '0 && (snoop_ops & (1 << SNP_INVALID))) begin
+            fail({"exact: CleanInvalid of an owned line must snoop with SnpCleanInvalid, ", where});
           end
         end
         default: begin
-          if (!with_data) begin
-            if (snoop_ops & ~(1 << SNP_INVALID)) fail({"exact: Upgrade sent a snoop other than SnpInvalid, ", where});
-            if (snooped != others) fail({"exact: Upgrade must snoop every other presence bit, ", where});
+          if (snoop_ops & ~(1 << SNP_INVALID)) begin
+            fail({"exact: MakeInvalid sent a snoop other than SnpInvalid, ", where});
           end
+          if (snooped != at_issue) fail({"exact: MakeInvalid must snoop every presence bit, ", where});
         end
       endcase
+    endfunction
+
+    // Clusters that hold the line E, M or O
+    function cl_vec_t owners_of(line_key_t line);
+      cl_vec_t owners;
+      owners = '0;
+      for (int i = 0; i < N_CLUSTERS; i++) begin
+        if (hold_of(i, line) inside {CL_E, CL_M, CL_O}) owners[i] = 1'b1;
+      end
+      return owners;
     endfunction
 
     // ========================================================================
