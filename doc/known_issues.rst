@@ -66,13 +66,22 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        until its back-invalidation arrives, for at most 4,096 cycles, and the
        run passes in both simulators.
    * - Flits stopped at a fence
-     - ``fence_flits_rejoin`` reaches a flit stopped in the cycle in which
-       ``coh_ack`` falls by repeating up to 16 rounds, so a timing change
-       elsewhere can leave a channel unreached, and it counts stopped flits
-       from internal signals of the snoop ports and data queues, because no
-       port shows a flit that did not leave. On the present RTL the min build
-       run in Verilator reaches no such cycle on one channel and fails, and
-       it is listed. It passes in the four-state simulator.
+     - ``fence_flits_rejoin`` aims each round at a channel not yet reached
+       and steps its unanswered snoop through the phases of the timeout
+       tick, because the RSP queue takes a flit in the fence cycle at only
+       one phase. It fails past 300,000 cycles and passes at the min and
+       default builds in both simulators. It still counts stopped flits from
+       internal signals of the snoop ports and data queues, because no port
+       shows a flit that did not leave, so a netlist run cannot count them.
+   * - Rules without a directed top-level test
+     - Section 9.4 states that a fenced ReadShared requester's collected
+       dirty data is written to memory while the owner keeps O, and that a
+       fenced sharer's granted WriteBackFull without data poisons nothing.
+       Section 10 fences a cluster sent a UD grant after its ``coh_req``
+       fell. The first two were stated from the design and the third is
+       checked by ``tb_cghn_fence`` and a formal property, but no top-level
+       test places any of them, because the cluster model never lowers
+       ``coh_req`` with a read outstanding.
    * - Fenced requests without a grant at the port
      - Sections 9.1, 9.3, 9.4 and 13.1 state one outcome for each fault, and
        the fault tests accept only it. For a fenced requester's request that
