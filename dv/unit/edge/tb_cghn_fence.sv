@@ -59,6 +59,31 @@ module tb_cghn_fence;
   logic        [CL_COUNT_W-1:0] fen_reg_fence_count;
   coh_state_e                   fen_reg_coh_state       [N_CLUSTERS];
   logic                         fen_reg_walk_busy;
+  cl_vec_t                      fen_all_ack_next;
+
+  // Response unit, whose UD grant report joins the driven one
+  logic                         trk_rsp_req_valid;
+  rsp_req_t                     trk_rsp_req;
+  cl_vec_t                      rsp_trk_req_ready;
+  ing_err_t                     ing_rsp_err;
+  cl_vec_t                      rsp_ing_err_ready;
+  cl_vec_t                      rsp_unit_err_pending;
+  trk_vec_t                     rsp_trk_sent;
+  cl_vec_t                      rsp_ing_rsp_free_valid;
+  txid_t                        rsp_ing_rsp_free_txn    [N_CLUSTERS];
+  cl_vec_t                      rsp_ing_dat_free_valid;
+  txid_t                        rsp_ing_dat_free_txn    [N_CLUSTERS];
+  cl_vec_t                      rsp_dbuf_rd_valid;
+  dbuf_rd_t                     rsp_dbuf_rd             [N_CLUSTERS];
+  cl_vec_t                      dbuf_rsp_rd_data_valid;
+  data_t                        dbuf_rsp_rd_data        [N_CLUSTERS];
+  cl_vec_t                      hn_cl_rsp_valid;
+  rsp_flit_t                    hn_cl_rsp_flit          [N_CLUSTERS];
+  cl_vec_t                      cl_hn_rsp_credit;
+  cl_vec_t                      hn_cl_dat_valid;
+  dat_flit_t                    hn_cl_dat_flit          [N_CLUSTERS];
+  cl_vec_t                      rsp_unit_timeout;
+  cl_vec_t                      rsp_unit_unique_dirty;
 
   cghn_fence u_dut (
       .clk                    (clk),
@@ -67,6 +92,7 @@ module tb_cghn_fence;
       .hn_cl_coh_ack          (hn_cl_coh_ack),
       .sf_all_init_done       (sf_all_init_done),
       .fen_all_active         (fen_all_active),
+      .fen_all_ack_next       (fen_all_ack_next),
       .fen_all_join           (fen_all_join),
       .fen_all_fenced         (fen_all_fenced),
       .fen_all_tick           (fen_all_tick),
@@ -74,7 +100,7 @@ module tb_cghn_fence;
       .snp_fen_timeout        (snp_fen_timeout),
       .trk_fen_timeout        (trk_fen_timeout),
       .rsp_fen_timeout        (rsp_fen_timeout),
-      .rsp_fen_unique_dirty   (rsp_fen_unique_dirty),
+      .rsp_fen_unique_dirty   (rsp_fen_unique_dirty | rsp_unit_unique_dirty),
       .trk_fen_busy           (trk_fen_busy),
       .trk_fen_own_busy       (trk_fen_own_busy),
       .ing_fen_req_pending    (ing_fen_req_pending),
@@ -110,6 +136,41 @@ module tb_cghn_fence;
       .fen_reg_walk_busy      (fen_reg_walk_busy)
   );
 
+  cghn_rsp u_rsp (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .trk_rsp_req_valid     (trk_rsp_req_valid),
+      .trk_rsp_req           (trk_rsp_req),
+      .rsp_trk_req_ready     (rsp_trk_req_ready),
+      .ing_rsp_err_valid     (1'b0),
+      .ing_rsp_err           (ing_rsp_err),
+      .rsp_ing_err_ready     (rsp_ing_err_ready),
+      .rsp_fen_err_pending   (rsp_unit_err_pending),
+      .rsp_trk_sent          (rsp_trk_sent),
+      .rsp_ing_rsp_free_valid(rsp_ing_rsp_free_valid),
+      .rsp_ing_rsp_free_txn  (rsp_ing_rsp_free_txn),
+      .rsp_ing_dat_free_valid(rsp_ing_dat_free_valid),
+      .rsp_ing_dat_free_txn  (rsp_ing_dat_free_txn),
+      .rsp_dbuf_rd_valid     (rsp_dbuf_rd_valid),
+      .rsp_dbuf_rd           (rsp_dbuf_rd),
+      .dbuf_rsp_rd_ready     ('1),
+      .dbuf_rsp_rd_data_valid(dbuf_rsp_rd_data_valid),
+      .dbuf_rsp_rd_data      (dbuf_rsp_rd_data),
+      .hn_cl_rsp_valid       (hn_cl_rsp_valid),
+      .hn_cl_rsp_flit        (hn_cl_rsp_flit),
+      .cl_hn_rsp_credit      (cl_hn_rsp_credit),
+      .hn_cl_dat_valid       (hn_cl_dat_valid),
+      .hn_cl_dat_flit        (hn_cl_dat_flit),
+      .cl_hn_dat_credit      ('0),
+      .fen_all_active        (fen_all_active),
+      .fen_all_ack_next      (fen_all_ack_next),
+      .fen_all_join          (fen_all_join),
+      .fen_all_fenced        (fen_all_fenced),
+      .fen_all_tick          (fen_all_tick),
+      .rsp_fen_timeout       (rsp_unit_timeout),
+      .rsp_fen_unique_dirty  (rsp_unit_unique_dirty)
+  );
+
   // ==========================================================================
   // Clock, reset and walk model
   // ==========================================================================
@@ -130,6 +191,8 @@ module tb_cghn_fence;
   int            fence_events;
   int            ticks;
   int            walk_ops;
+  int            wait_cycles;
+  int            comps_sent;
   logic          walk_poison;
   cl_vec_t       walk_mask;
   logic          walk_order_ok;
@@ -147,6 +210,21 @@ module tb_cghn_fence;
 
   assign sf_fen_walk_ack = ack_pipe[1];
 
+  // The data buffer answers a read in the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbuf_rsp_rd_data_valid <= '0;
+    end else begin
+      dbuf_rsp_rd_data_valid <= rsp_dbuf_rd_valid;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      dbuf_rsp_rd_data[c] = '0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
@@ -159,6 +237,9 @@ module tb_cghn_fence;
       end
       if (fen_all_tick) begin
         ticks++;
+      end
+      if (hn_cl_rsp_valid[0] && hn_cl_rsp_flit[0].op == RSP_COMP) begin
+        comps_sent++;
       end
       if (fen_trk_walk_valid && trk_fen_walk_ready) begin
         if (fen_trk_walk.set != set_t'(walk_ops % SF_SETS)) begin
@@ -216,6 +297,35 @@ module tb_cghn_fence;
     @(negedge clk);
   endtask
 
+  task automatic send_comp(input int c, input grant_e grant, input string what);
+    int guard;
+    trk_rsp_req = '{
+        cluster: cl_t'(c),
+        kind: RESP_COMP,
+        error: 1'b0,
+        err: ERR_NONE,
+        txn_id: txid_t'(5),
+        trk_idx: trk_t'(3),
+        grant: grant,
+        final_resp: 1'b1
+    };
+    while (!rsp_trk_req_ready[c]) begin
+      @(negedge clk);
+    end
+    trk_rsp_req_valid = 1'b1;
+    @(negedge clk);
+    trk_rsp_req_valid = 1'b0;
+    guard = 0;
+    while (!(hn_cl_rsp_valid[c] && hn_cl_rsp_flit[c].op == RSP_COMP) && guard < 20) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard == 20) begin
+      fail($sformatf("%s: Comp never sent", what));
+    end
+    @(negedge clk);
+  endtask
+
   task automatic push_synd(input int n);
     for (int i = 0; i < n; i++) begin
       ing_fen_synd_valid = 1'b1;
@@ -258,6 +368,11 @@ module tb_cghn_fence;
     ing_fen_req_pending     = '0;
     ing_fen_err_pending     = '0;
     rsp_fen_err_pending     = '0;
+    trk_rsp_req_valid       = 1'b0;
+    trk_rsp_req             = '0;
+    ing_rsp_err             = '0;
+    cl_hn_rsp_credit        = '0;
+    comps_sent              = 0;
     trk_fen_walk_ready      = 1'b1;
     reg_fen_unfence_valid   = 1'b0;
     reg_fen_unfence_cluster = '0;
@@ -515,6 +630,54 @@ module tb_cghn_fence;
         || fen_reg_synd.ident != 12'b1000) begin
       fail("UD grant during the leave: no fence entry");
     end
+
+    // A leave with nothing else to wait for keeps coh_ack until its walk
+    // has passed every set
+    wait_walk_done();
+    unfence(0);
+    expect_state(0, COH_IDLE, "unfence before a quiet leave");
+    cl_hn_coh_req[0] = 1'b1;
+    cycles(REQ_CREDITS + 3);
+    expect_state(0, COH_JOINED, "rejoin before a quiet leave");
+    walk_ops         = 0;
+    cl_hn_coh_req[0] = 1'b0;
+    cycles(2);
+    wait_cycles = 0;
+    while (fen_reg_coh_state[0] == COH_LEAVING && wait_cycles < 4 * SF_SETS) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (walk_ops != SF_SETS || fen_reg_walk_busy) begin
+      fail($sformatf("quiet leave: coh_ack fell after %0d of %0d walk ops", walk_ops, SF_SETS));
+    end
+    expect_state(0, COH_IDLE, "quiet leave done");
+
+    // Through the response unit: a Comp UC to a cluster whose coh_req has
+    // fallen loses nothing and does not fence it, and a Comp UD does
+    cl_hn_coh_req[0] = 1'b1;
+    cycles(REQ_CREDITS + 3);
+    expect_state(0, COH_JOINED, "rejoin before the response unit's grants");
+    cl_hn_rsp_credit[0] = 1'b1;
+    cycles(3);
+    cl_hn_rsp_credit[0] = 1'b0;
+    comps_sent          = 0;
+    send_comp(0, GRANT_UC, "Comp UC while joined");
+    expect_state(0, COH_JOINED, "Comp UC while joined");
+    trk_fen_busy[0]     = 1'b1;
+    trk_fen_own_busy[0] = 1'b1;
+    cl_hn_coh_req[0]    = 1'b0;
+    cycles(2);
+    expect_state(0, COH_LEAVING, "leave with a read outstanding at the response unit");
+    send_comp(0, GRANT_UC, "Comp UC during the leave");
+    cycles(3);
+    expect_state(0, COH_LEAVING, "Comp UC during the leave");
+    send_comp(0, GRANT_UD, "Comp UD during the leave");
+    expect_state(0, COH_FENCED, "Comp UD during the leave");
+    if (comps_sent != 3) begin
+      fail($sformatf("response unit: %0d of 3 Comp flits sent", comps_sent));
+    end
+    trk_fen_busy[0]     = 1'b0;
+    trk_fen_own_busy[0] = 1'b0;
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_fence: %0d errors", errors);
