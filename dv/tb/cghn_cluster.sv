@@ -169,6 +169,9 @@ package cghn_cluster_pkg;
     // SNP credits kept back while set, the other channels unaffected
     bit          snp_credits_held;
 
+    // WriteBackFull of a line held S, as a sharer may send it
+    bit          wb_shared_on;
+
     // ========================================================================
     // Port values
     // ========================================================================
@@ -471,7 +474,8 @@ package cghn_cluster_pkg;
             wbb_data[line]    = illegal_data();
             wbb_illegal[line] = 1'b1;
           end else begin
-            if (!(state_of(line) inside {CL_M, CL_O})) begin
+            if (!(state_of(line) inside {CL_M, CL_O}) &&
+                !(wb_shared_on && state_of(line) == CL_S)) begin
               rm.fail($sformatf("cluster %0d: write-back of line %h in state %s", id, line,
                                 state_name(state_of(line))));
             end
