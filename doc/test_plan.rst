@@ -656,13 +656,31 @@ Test                             Stimulus and check                             
                                  before the answer it waits for, and every round is checked
                                  as its ``leave_walk_*`` case. They run at the smallest
                                  build, where a walk takes 256 cycles.
+``leave_read_unique_dirty``      a cluster sends a ReadUnique of a line that another holds M  9.4, 10, 13.1
+                                 and lowers ``coh_req`` before the snoop is answered. Beat 0
+                                 of the CompData UD reaches it with ``coh_req`` low,
+                                 ``coh_ack`` is low in the next cycle and beat 1 never comes.
+                                 The log holds one fence entry with identifier bit 11 alone
+                                 and no timeout entry. A later ReadShared gets error 8 and a
+                                 poison entry, and after a MakeInvalid memory's value UC.
+``fence_readshared_owner_o``     a ReadShared takes the owner's dirty data while the owner    9.4, 12
+                                 keeps O, and the requester withholds CompAck: one AXI write
+                                 of the line after the fence and none before, memory then
+                                 equal to the owner's copy, the owner still O, a later
+                                 ReadShared snooped to it with no write, and a second write
+                                 at the owner's write-back. Nothing is poisoned.
+``fence_sharer_write_back``      a sharer of an SC line gets the write grant of its           9.4
+                                 WriteBackFull and sends no data: a fence for write data,
+                                 the other sharer keeps S, a later ReadShared gets memory's
+                                 value SC, and the log has no poison entry.
 ===============================  ===========================================================  ==============
 
-The cluster model has five knobs for these tests: ``wb_data_invalid`` and
+The cluster model has six knobs for these tests: ``wb_data_invalid`` and
 ``wb_data_clean`` mark write-back data invalid or clean while the line is
 still held dirty, and ``snp_credits_held`` keeps SNP credits back without
 touching RSP and DAT. ``answer_lag`` and ``data_lag`` delay the SRSP flit and the
 WDAT beats of a snoop answer by a number of cycles after the answer is decided.
+``wb_shared_on`` lets a cluster send WriteBackFull for a line that it holds S.
 
 3.6 Tracker retry cases
 -----------------------

@@ -1622,6 +1622,7 @@
   `include "cghn_tests_leave.svh"
   `include "cghn_tests_fencewin.svh"
   `include "cghn_tests_rejoin.svh"
+  `include "cghn_tests_rules.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1722,6 +1723,9 @@
       "leave_race_victim":             test_leave_race(WALK_BACK_INVALIDATION);
       "leave_error_queue":             test_leave_error_queue();
       "leave_error_queue_fence":       test_leave_error_queue_fence();
+      "leave_read_unique_dirty",
+      "fence_readshared_owner_o",
+      "fence_sharer_write_back":       test_rules(name);
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
