@@ -669,10 +669,11 @@ Test                             Stimulus and check                             
                                  equal to the owner's copy, the owner still O, a later
                                  ReadShared snooped to it with no write, and a second write
                                  at the owner's write-back. Nothing is poisoned.
-``fence_sharer_write_back``      a sharer of an SC line gets the write grant of its           9.4
-                                 WriteBackFull and sends no data: a fence for write data,
-                                 the other sharer keeps S, a later ReadShared gets memory's
-                                 value SC, and the log has no poison entry.
+``fence_sharer_write_back``      a sharer of an SC line and of an OW line gets the write      9.4
+                                 grants of its two WriteBackFulls and sends no data: one
+                                 fence for write data, the other sharer keeps S and the
+                                 owner O, later ReadShareds get memory's value and the
+                                 owner's data SC, and the log has no poison entry.
 ===============================  ===========================================================  ==============
 
 The cluster model has six knobs for these tests: ``wb_data_invalid`` and

@@ -255,51 +255,68 @@
   // Fenced sharer's write-back without data
   // ==========================================================================
 
-  // A and F hold the line SC with memory's value. F sends WriteBackFull,
-  // gets its write grant and sends no data, so F is fenced for write data.
-  // F was no owner at the lookup, so nothing is poisoned: A keeps S, a
-  // later ReadShared gets memory's value SC with no error 8, and the log has
-  // no poison entry.
+  // F is a sharer of two lines: one SC with memory's value, which A also
+  // holds S, and one OW, whose owner A holds it O with newer data. F sends
+  // a WriteBackFull of each, gets both write grants and sends no data, so F
+  // is fenced for write data. F was no owner at either lookup, so nothing
+  // is poisoned: A keeps S and O, a later ReadShared of the SC line gets
+  // memory's value SC, one of the OW line is snooped to A and gets its data
+  // SC, and the log has no poison entry.
   task automatic test_fence_sharer_write_back();
-    line_key_t   line;
-    int          sharer;
+    line_key_t   shared_line;
+    line_key_t   owned_line;
+    int          other;
     int          fenced;
     int          reader;
-    int          ticket;
+    int          tickets[2];
     logic [31:0] word0;
     logic [31:0] word1;
     need_clusters(2);
-    sharer = 0;
-    fenced = last_cluster();
-    line   = line_at(59, 0);
+    other       = 0;
+    fenced      = last_cluster();
+    shared_line = line_at(59, 0);
+    owned_line  = line_at(60, 0);
     reg_write(REG_TIMEOUT, 32'd256);
     join_clusters(CL_ALL);
-    do_request(sharer, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
-    do_request(fenced, REQ_READ_SHARED, line, END_DATA, GRANT_SC);
-    expect_state(sharer, line, CL_S);
-    expect_state(fenced, line, CL_S);
+    do_request(other, REQ_READ_SHARED, shared_line, END_DATA, GRANT_UC);
+    do_request(fenced, REQ_READ_SHARED, shared_line, END_DATA, GRANT_SC);
+    do_request(other, REQ_READ_UNIQUE, owned_line, END_DATA, GRANT_UC, 1'b1);
+    do_request(fenced, REQ_READ_SHARED, owned_line, END_DATA, GRANT_SC);
+    expect_state(other, shared_line, CL_S);
+    expect_state(fenced, shared_line, CL_S);
+    expect_state(other, owned_line, CL_O);
+    expect_state(fenced, owned_line, CL_S);
     wait_quiet();
     spec_clear_log();
 
-    // The write-back is granted and its data held back
+    // Both write-backs are granted and their data held back
     cl[fenced].wb_shared_on = 1'b1;
     hold_wdat(fenced);
-    ticket = cl[fenced].write_back(line);
-    wait_done(fenced, ticket);
-    expect_result(fenced, ticket, END_GRANT);
+    tickets[0] = cl[fenced].write_back(shared_line);
+    tickets[1] = cl[fenced].write_back(owned_line);
+    foreach (tickets[i]) begin
+      wait_done(fenced, tickets[i]);
+      expect_result(fenced, tickets[i], END_GRANT);
+    end
     wait_fenced(fenced);
     held_wdat_credits[fenced] = 0;
     cl[fenced].wb_shared_on = 1'b0;
     wait_walk_done();
-    expect_state(sharer, line, CL_S);
+    expect_state(other, shared_line, CL_S);
+    expect_state(other, owned_line, CL_O);
 
     // Nothing poisoned
     rejoin_fenced(fenced);
     reader = N_CLUSTERS > 2 ? 1 : fenced;
-    ticket = cl[reader].read_shared(line);
-    wait_done(reader, ticket);
-    expect_result(reader, ticket, END_DATA, GRANT_SC);
-    expect_state(sharer, line, CL_S);
+    do_request(reader, REQ_READ_SHARED, shared_line, END_DATA, GRANT_SC);
+    cl[other].last_snoop.delete(owned_line);
+    do_request(reader, REQ_READ_SHARED, owned_line, END_DATA, GRANT_SC);
+    expect_snooped(other, owned_line, SNP_SHARED);
+    if (cl[reader].cache_data[owned_line] !== cl[other].cache_data[owned_line]) begin
+      fail("the reader did not get the owner's copy");
+    end
+    expect_state(other, shared_line, CL_S);
+    expect_state(other, owned_line, CL_O);
     wait_quiet();
     spec_drain_log();
     rules_fence_entry(fenced, word0, word1);
