@@ -620,13 +620,25 @@ section 8.3) is logged once per write-back, as an illegal entry (source 1,
 error 7) with the write-back's transaction ID and line, and not as bad write
 data. The write grant has already been sent, and both beats are dropped.
 
-Error responses of refused requests wait in a queue of four entries per
-cluster until the cluster has an RSP credit. No error response of a request
-sent with a credit is ever dropped. While the queue of a cluster is full, the
-ingress takes no further REQ flit of that cluster from its input buffer, so
-the cluster's REQ credits come back only as the queue drains. Only a request
-sent without a credit while the queue is full loses its error response, and
-its log entry then carries bit 10 of the identifier (section 13).
+The error responses of requests that the ingress refuses wait for RSP
+credits in two queues of two entries per cluster, one in the ingress and one
+in the response unit. Four error responses of a cluster can therefore wait.
+The response unit sends from this queue and from the queue of the tracker's
+responses in turn while both hold a response. The errors of the checks
+against the snoop filter (7, 8 and 10) are tracker responses and do not use
+these queues. No error response of a request sent with a credit is ever
+dropped. While the ingress queue of a cluster is full, the ingress takes no
+further REQ flit of that cluster from its input buffer, whether the flit
+would pass its checks or not. The REQ credit of a refused request comes back
+once its error response has entered the ingress queue. While the home holds
+no RSP credit of a cluster, the credits of four refused requests therefore
+come back, and the next requests of the cluster wait in the input buffer
+with their credits until an error response leaves. The ingress queue is
+full when all four wait, and it can also be full for a few cycles while the
+error responses of other clusters move to the response unit, which takes
+one a cycle. Only a request sent without a credit while the ingress queue
+is full loses its error response, and its log entry then carries bit 10 of
+the identifier (section 13).
 
 9.2 Error codes
 ---------------
@@ -692,13 +704,19 @@ Fencing cluster F does the following:
   snoop response they wait for has arrived. Their messages to F are dropped.
   When one ends, F alone is removed from its line's entry, the other holders
   and the owner stay, and data it collected that is dirty is written to
-  memory.
-- A granted write-back from F whose data never came poisons the line, and
-  so does an Upgrade by F as the owner of an OW line, because F held the only
-  dirty copy. A unique grant (UC or UD) to F poisons its line once the lookup
-  of F's request has decided it, before the fence. This holds whether the
-  grant reached F, still waited in the home for a credit, or was dropped at
-  the fence, and whether or not its CompAck had arrived, because the snoop
+  memory. This includes the dirty data that an owner passed for a ReadShared
+  of F while it kept the line in O. That owner stays the owner of the OW line
+  with its other sharers, and memory then holds the same value as its copy.
+- A granted write-back from F whose data never came poisons the line when F
+  was the line's owner (UQ or OW) at the lookup, and so does an Upgrade by F
+  as the owner of an OW line, because F held the only dirty copy. A granted
+  write-back of a line that F held only as a sharer (SC, or S under an OW
+  owner), or did not hold, poisons nothing, because memory or the owner has
+  the latest value. The fence walk then clears F's bit as for any holder.
+- A unique grant (UC or UD) to F poisons its line once the lookup of F's
+  request has decided it, before the fence. This holds whether the grant
+  reached F, still waited in the home for a credit, or was dropped at the
+  fence, and whether or not its CompAck had arrived, because the snoop
   filter already names F as the owner. A request of F that had not been
   decided at the fence is discarded and poisons nothing, and a grant of SC
   poisons nothing. After the CompAck the line is one that F owns, and the
@@ -756,11 +774,41 @@ sent has ended, including those still queued in the ingress, so that a
 write-back sent before ``coh_req`` fell is decided while the cluster still
 owns its line. It then clears the cluster's presence bits with a walk of
 every set, waits for every snoop sent to it to be answered, scrub queries
-included, and for both data beats of every answer that carries data, and
-lowers ``coh_ack``. After ``coh_ack`` falls it stays low for at least five cycles,
-so that requests of the old session have left the home's buffers. The
-cluster may send nothing after ``coh_req`` falls except responses to snoops
-with their data, CompAck and write data of transactions it started before.
+included, and for both data beats of every answer that carries data. It also
+waits until every error response of a refused request of the cluster has been
+sent (section 9.1), and only then lowers ``coh_ack``. After ``coh_ack`` falls
+it stays low for at least five cycles, so that requests of the old session
+have left the home's buffers. The cluster may send nothing after ``coh_req``
+falls except responses to snoops with their data, CompAck and write data of
+transactions it started before.
+
+A cluster that leaves therefore receives the final response of every request
+that it sent before ``coh_req`` fell, error responses included, before
+``coh_ack`` falls. It must keep returning RSP and DAT credits until then. A
+response that waits for a credit is timed as in section 9.3, so a cluster that
+keeps its credits back past the limit is fenced and does not hold the leave
+open. When a
+fence drops ``coh_ack``, the responses still queued for the cluster are
+discarded (section 9.4). No response to a request that was sent before
+``coh_ack`` fell is sent after the cluster joins again.
+
+A cluster must not lower ``coh_req`` while a ReadShared, ReadUnique or Upgrade
+of its own still waits for its CompData or Comp. Such a read is still served,
+because the leave walk waits for the cluster's own requests. A grant of SC or
+UC loses nothing. The home sends the response, waits for the CompAck, which
+the cluster must still send and which is timed as in section 9.3, and then
+starts the walk, which removes the line from the cluster without poisoning
+it, so the cluster must drop the line. A grant of UD gives the cluster the
+only up-to-date copy, which it can no longer write back. The home therefore
+fences a cluster when a Comp UD, or beat 0 of a CompData UD, is valid on its
+port in a cycle in which its ``coh_req`` is low, or after ``coh_req`` has
+fallen while ``coh_ack`` is still high. ``coh_ack`` falls in the next cycle,
+and beat 1 is not sent. The fence entry carries bit 11 of word 0 and has no
+timeout entry before it (section 13.1), and the line is poisoned as for any
+unique grant to a fenced cluster (section 9.4). A response that arrived
+before ``coh_req`` fell is the normal case. The cluster writes the line back
+or drops it before it lowers ``coh_req``, and it may send the CompAck
+after.
 
 A block reset clears every state of the block. ``rst_n`` is asserted
 asynchronously, and its release is synchronized to ``clk`` by two register
@@ -849,6 +897,12 @@ one line or one resource, or states that the order is free.
        is admitted within a bounded number of retirements.
    * - Requests of a fenced cluster in flight
      - Discarded with no response.
+   * - A leave and error responses still queued for the cluster
+     - Sent before ``coh_ack`` falls, and never after a rejoin (section 10).
+       A fence discards them.
+   * - A leave and a read of the cluster still waiting for its response
+     - The read is served and the leave waits for its CompAck. A UD grant
+       fences the cluster instead (section 10).
    * - A request for a line that is being moved into the lost-line table
      - A request admitted after the move meets the lost line. One already in
        the snoop filter pipeline is retried, and if the move
@@ -908,11 +962,12 @@ cluster in bits 23:20 and an identifier in bits 19:8 (the transaction ID for
 an ingress error, the tracker index for a transaction error or a memory
 error, the set for a set-full error, and for a fence the waits that timed
 out: bit 8 a snoop response, bit 9 write data, of a write-back or of a
-snoop, or CompAck, bit 10 a downstream credit). Word 1 holds the line
-number. A fence caused by a wait other than a
-snoop is logged as a timeout entry followed by the fence entry, and a snoop
-timeout is logged by itself when it happens. An entry that arrives while the
-log is full is lost and sets the overflow flag.
+snoop, or CompAck, bit 10 a downstream credit, and bit 11 a UD grant sent
+after ``coh_req`` fell, section 10). Word 1 holds the line number. A fence
+caused by a wait other than a snoop is logged as a timeout entry followed by
+the fence entry, and a snoop timeout is logged by itself when it happens. A
+fence for a UD grant is logged by its fence entry alone. An entry that
+arrives while the log is full is lost and sets the overflow flag.
 
 A memory read error names the requester of the read. A memory write error
 names the cluster that sent the data written: the requester of a

@@ -12,6 +12,7 @@ module cghn_fen_coh
     input  logic       fen_timeout,
     input  logic       trk_fen_busy,
     input  logic       fen_own_busy,
+    input  logic       fen_resp_owed,
     input  logic       fen_walk_done,
     input  logic       reg_fen_unfence,
     output coh_state_e fen_state_q,
@@ -19,6 +20,7 @@ module cghn_fen_coh
     output logic       fen_ack_next,
     output logic       fen_all_join,
     output logic       fen_leave_start,
+    output logic       fen_leaving,
     output logic       fen_fence_start
 );
 
@@ -59,10 +61,12 @@ module cghn_fen_coh
           state_d = COH_LEAVING;
         end
       end
+      // The error queues drop their entries once coh_ack is low, so a leave
+      // also waits until every refused request has had its error response.
       COH_LEAVING: begin
         if (fen_timeout) begin
           state_d = COH_FENCED;
-        end else if (leave_walk_q && fen_walk_done && !trk_fen_busy) begin
+        end else if (leave_walk_q && fen_walk_done && !trk_fen_busy && !fen_resp_owed) begin
           state_d = COH_IDLE;
         end
       end
@@ -105,6 +109,10 @@ module cghn_fen_coh
   assign fen_leave_start = (fen_state_q == COH_LEAVING) && (state_d == COH_LEAVING)
                         && !leave_walk_q && !fen_own_busy;
   assign fen_fence_start = (fen_state_q != COH_FENCED) && (state_d == COH_FENCED);
+
+  // coh_req has fallen while coh_ack is still high
+  assign fen_leaving = (fen_state_q == COH_LEAVING)
+                    || ((fen_state_q == COH_JOINED) && !cl_hn_coh_req);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -19,9 +19,12 @@ module cghn_fence
     input  cl_vec_t                      snp_fen_timeout,
     input  cl_vec_t                      trk_fen_timeout,
     input  cl_vec_t                      rsp_fen_timeout,
+    input  cl_vec_t                      rsp_fen_unique_dirty,
     input  cl_vec_t                      trk_fen_busy,
     input  cl_vec_t                      trk_fen_own_busy,
     input  cl_vec_t                      ing_fen_req_pending,
+    input  cl_vec_t                      ing_fen_err_pending,
+    input  cl_vec_t                      rsp_fen_err_pending,
     output logic                         fen_trk_walk_valid,
     output fence_walk_t                  fen_trk_walk,
     input  logic                         trk_fen_walk_ready,
@@ -56,14 +59,24 @@ module cghn_fence
   cl_vec_t walk_done;
   cl_vec_t leave_start;
   cl_vec_t fence_start;
+  cl_vec_t leaving;
+  cl_vec_t leave_grant;
 
-  assign timeout = snp_fen_timeout | trk_fen_timeout | rsp_fen_timeout;
+  // A UD grant that reaches a cluster after its coh_req fell cannot be
+  // written back, so the cluster is fenced and the fence poisons the line.
+  assign leave_grant = rsp_fen_unique_dirty & leaving;
+  assign timeout     = snp_fen_timeout | trk_fen_timeout | rsp_fen_timeout | leave_grant;
 
   // ==========================================================================
   // Cluster handshakes
   // ==========================================================================
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
+    logic resp_owed;
+
+    // A request still in the ingress or an error response still queued
+    assign resp_owed = ing_fen_req_pending[c] || ing_fen_err_pending[c] || rsp_fen_err_pending[c];
+
     cghn_fen_coh u_coh (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -72,6 +85,7 @@ module cghn_fence
         .fen_timeout     (timeout[c]),
         .trk_fen_busy    (trk_fen_busy[c]),
         .fen_own_busy    (trk_fen_own_busy[c] || ing_fen_req_pending[c]),
+        .fen_resp_owed   (resp_owed),
         .fen_walk_done   (walk_done[c]),
         .reg_fen_unfence (reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))),
         .fen_state_q     (fen_reg_coh_state[c]),
@@ -79,6 +93,7 @@ module cghn_fence
         .fen_ack_next    (fen_all_ack_next[c]),
         .fen_all_join    (fen_all_join[c]),
         .fen_leave_start (leave_start[c]),
+        .fen_leaving     (leaving[c]),
         .fen_fence_start (fence_start[c])
     );
 
@@ -148,6 +163,7 @@ module cghn_fence
       .snp_fen_timeout      (snp_fen_timeout),
       .trk_fen_timeout      (trk_fen_timeout),
       .rsp_fen_timeout      (rsp_fen_timeout),
+      .fen_leave_grant      (leave_grant),
       .reg_fen_synd_pop     (reg_fen_synd_pop),
       .fen_reg_synd_valid   (fen_reg_synd_valid),
       .fen_reg_synd         (fen_reg_synd),
