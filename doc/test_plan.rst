@@ -188,9 +188,9 @@ poison or memory error touches the line, no fence or leave happened in the
 last ``SF_SETS`` cycles, and no earlier error or illegal write-back left the
 presence bits in doubt. Its snoops are those that carried its tracker index.
 A cluster that holds the line E, M or O at issue is the owner that the snoop
-filter names, because only a request, a snoop or a write-back, all seen at
-the ports, can remove it. An owner that dropped its line silently is still
-named, and the model cannot tell its entry from SC.
+filter names, because only a request or a snoop, both seen at the ports,
+can remove it. An owner that dropped its line silently is still named, and
+the model cannot tell its entry from SC.
 
 The exact checks are listed below. "Owned" means that a cluster other than
 the requester held the line E, M or O at issue, and for maintenance
@@ -199,7 +199,9 @@ requests the requester counts as well (rule 6 of section 8.3).
 ==========================================  =============================================
 Request and state at issue                  Checked exactly
 ==========================================  =============================================
-any read or Upgrade                         no cluster without a presence bit is snooped
+any                                         no cluster without a presence bit is
+                                            snooped, the requester's own bit counting
+                                            only for maintenance requests
 ReadShared, owned                           the owner alone is snooped
 ReadShared, no other presence bit           UC, no snoop, one memory read
 ReadShared, others present, none snooped    SC, one memory read
