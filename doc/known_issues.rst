@@ -94,6 +94,19 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        replay or retry parks behind a scrub of its own set, whose retirement
        still wakes it. No outcome of the specification changes, and no proof
        of equivalence was made.
+   * - Ingress log entries lost with the log not full
+     - ``fault_recoverable`` at the max build, seed 6, fails in Verilator.
+       The ingress keeps one pending log entry per cluster and channel, and
+       the log takes one entry a cycle from all of them (48 at the max
+       build). A refused WDAT beat that arrives while its source's entry
+       still waits is dropped, and the next entry of that source carries
+       identifier bit 11. Here beat 1 of a refused write lost its entry with
+       the log far from full, where section 13.1 loses entries only when the
+       log is full. A second slot per source would keep both beats of a
+       write, but no slot depth keeps up with a cluster that streams refused
+       flits, so the specification must also state the condition. Neither
+       was done. The four-state run of the seed draws other faulty clusters
+       and passes.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 9, requests only) are bounded, not full.
