@@ -73,15 +73,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        default builds in both simulators. It still counts stopped flits from
        internal signals of the snoop ports and data queues, because no port
        shows a flit that did not leave, so a netlist run cannot count them.
-   * - Rules without a directed top-level test
-     - Section 9.4 states that a fenced ReadShared requester's collected
-       dirty data is written to memory while the owner keeps O, and that a
-       fenced sharer's granted WriteBackFull without data poisons nothing.
-       Section 10 fences a cluster sent a UD grant after its ``coh_req``
-       fell. The first two were stated from the design and the third is
-       checked by ``tb_cghn_fence`` and a formal property, but no top-level
-       test places any of them, because the cluster model never lowers
-       ``coh_req`` with a read outstanding.
    * - Fenced requests without a grant at the port
      - Sections 9.1, 9.3, 9.4 and 13.1 state one outcome for each fault, and
        the fault tests accept only it. For a fenced requester's request that
@@ -286,3 +277,9 @@ named.
        holder's port, and accepts either outcome only where no port shows
        the decision (``fault_mix`` at the default build, seed 4, in
        ``top.list``).
+   * - Fence rules without a directed test
+     - A fenced ReadShared requester's collected dirty data is written while
+       the owner keeps O (``fence_readshared_owner_o``), a fenced sharer's
+       granted WriteBackFull without data poisons nothing
+       (``fence_sharer_write_back``), and a UD grant after ``coh_req`` fell
+       fences the cluster and poisons the line (``leave_read_unique_dirty``).
