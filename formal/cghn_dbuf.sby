@@ -20,6 +20,7 @@ prep
 [file files.f]
 cghn_pkg.sv
 cghn_first_one.sv
+cghn_first_one_prefix.sv
 cghn_rr_arb.sv
 fakeregfile_64x64.sv
 cghn_ram_1r1w.sv
@@ -29,6 +30,7 @@ cghn_dbuf.sv
 [files]
 ../rtl/cghn_pkg.sv
 ../rtl/prim/cghn_first_one.sv
+../rtl/prim/cghn_first_one_prefix.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/macro/fakeregfile_64x64.sv
 ../rtl/prim/cghn_ram_1r1w.sv

@@ -21,6 +21,7 @@ prep
 cghn_pkg.sv
 cghn_fifo.sv
 cghn_first_one.sv
+cghn_first_one_prefix.sv
 cghn_rr_arb.sv
 cghn_fen_coh.sv
 cghn_fen_walk.sv
@@ -32,6 +33,7 @@ cghn_fence.sv
 ../rtl/cghn_pkg.sv
 ../rtl/prim/cghn_fifo.sv
 ../rtl/prim/cghn_first_one.sv
+../rtl/prim/cghn_first_one_prefix.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/cghn_fen_coh.sv
 ../rtl/cghn_fen_walk.sv

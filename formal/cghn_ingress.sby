@@ -20,6 +20,7 @@ cghn_pkg.sv
 cghn_fifo.sv
 cghn_credit.sv
 cghn_first_one.sv
+cghn_first_one_prefix.sv
 cghn_rr_arb.sv
 cghn_ing_credit.sv
 cghn_ing_idtable.sv
@@ -36,6 +37,7 @@ cghn_ingress.sv
 ../rtl/prim/cghn_fifo.sv
 ../rtl/prim/cghn_credit.sv
 ../rtl/prim/cghn_first_one.sv
+../rtl/prim/cghn_first_one_prefix.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/cghn_ing_credit.sv
 ../rtl/cghn_ing_idtable.sv

@@ -28,6 +28,7 @@ opt_clean
 cghn_pkg.sv
 cghn_fifo.sv
 cghn_first_one.sv
+cghn_first_one_prefix.sv
 cghn_rr_arb.sv
 fakeregfile_64x64.sv
 cghn_ram_1r1w.sv
@@ -44,6 +45,7 @@ cghn_mem.sv
 ../rtl/cghn_pkg.sv
 ../rtl/prim/cghn_fifo.sv
 ../rtl/prim/cghn_first_one.sv
+../rtl/prim/cghn_first_one_prefix.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/macro/fakeregfile_64x64.sv
 ../rtl/prim/cghn_ram_1r1w.sv

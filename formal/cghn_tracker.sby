@@ -31,6 +31,7 @@ cghn_pkg.sv
 cghn_trk_pkg.sv
 cghn_fifo.sv
 cghn_first_one.sv
+cghn_first_one_prefix.sv
 cghn_rr_arb.sv
 cghn_trk_pick.sv
 cghn_trk_stage.sv
@@ -43,6 +44,7 @@ cghn_tracker.sv
 ../rtl/cghn_trk_pkg.sv
 ../rtl/prim/cghn_fifo.sv
 ../rtl/prim/cghn_first_one.sv
+../rtl/prim/cghn_first_one_prefix.sv
 ../rtl/prim/cghn_rr_arb.sv
 ../rtl/cghn_trk_pick.sv
 ../rtl/cghn_trk_stage.sv

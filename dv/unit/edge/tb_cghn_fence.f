@@ -4,6 +4,7 @@ rtl/macro/fakeregfile_64x64.sv
 rtl/cghn_pkg.sv
 rtl/prim/cghn_fifo.sv
 rtl/prim/cghn_first_one.sv
+rtl/prim/cghn_first_one_prefix.sv
 rtl/prim/cghn_rr_arb.sv
 rtl/prim/cghn_credit.sv
 rtl/prim/cghn_credit_sat.sv

@@ -1,6 +1,7 @@
 rtl/cghn_pkg.sv
 rtl/prim/cghn_fifo.sv
 rtl/prim/cghn_first_one.sv
+rtl/prim/cghn_first_one_prefix.sv
 rtl/prim/cghn_rr_arb.sv
 rtl/cghn_trk_pkg.sv
 rtl/cghn_trk_pick.sv
