@@ -21,7 +21,7 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
    * - Item
      - Reason
    * - Cell count
-     - ``make synth`` counts 275,354 cells at the default build against the
+     - ``make synth`` counts 276,588 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them.
    * - Layout and equivalence on the earlier RTL
@@ -263,9 +263,10 @@ named.
        release took 26 minutes on the 8-core machine, where it had taken 40
        minutes with the max-build model past the 2,400 s build limit.
    * - Timing at 333 MHz
-     - The expiring-entry pick of the snoop engine is a prefix OR of log
-       depth, proved equal to the shared pick, and the timeout entry is
-       selected one-hot. ``make synth`` gives +4.81 ps at the default build.
+     - The expiring-entry pick of the snoop engine and the picks of the
+       round-robin arbiters over 16 requesters are a prefix OR of log depth,
+       proved equal to the increment form, and the timeout entry is selected
+       one-hot. ``make synth`` gives +43.0 ps at the default build.
    * - Data buffer checker at a fence
      - ``cghn_dbuf_chk`` holds only the memory port to the stall rule,
        because a fence drops a cluster's stalled beat. The senders' checkers
