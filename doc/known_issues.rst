@@ -24,40 +24,34 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
      - ``make synth`` counts 276,588 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them.
-   * - Layout and equivalence on the earlier RTL
-     - ``make pnr`` and ``make gates`` ran on the RTL before the leave,
-       parked-lookup, ingress, fence count and arbiter changes of this
-       release. They were not rerun on the present RTL.
    * - Leave races at the default build
      - The ``leave_race_*`` tests run at the min build only. At the default
        build a run takes about 130,000 cycles and passes the 300 s test limit
        under load, and the default build is covered by the
        ``leave_walk_*`` cases with one placement each.
    * - Hold repair cost
-     - The layout meets hold only after about 105,000 hold buffers
-       (``make pnr``). Most of them sit on the D input of registers whose
-       fastest hold path is their own output through the enable mux, because
-       the 50 ps clock uncertainty of ``syn/cghn.sdc`` applies to hold as well
-       as to setup. A hold uncertainty of its own would remove most of them,
-       but its value is a sign-off choice that no document makes.
+     - The layout meets hold only after 100,522 hold buffers, and its hold
+       slack at the fast corner is 0.5 ps (``make pnr``). Most buffers sit on
+       the D input of registers whose fastest hold path is their own output
+       through the enable mux, because the 50 ps clock uncertainty of
+       ``syn/cghn.sdc`` applies to hold as well as to setup. A hold
+       uncertainty of its own would remove most of them, but its value is a
+       sign-off choice that no document makes.
    * - Seed sweep
      - ``make regress`` in the four-state simulator on the present RTL
-       passed 80 of 80 runs at the min build, 90 of 90 at the mid build and
-       89 of 90 at the default build (seeds 1 to 10 of every test,
-       ``fault_mix`` seed 4, the reference model row above), and 13 of 13 at the max build (seeds 1
-       and 2), where ``throughput`` seed 2, ``fault_mix`` and
-       ``hang_one_set_owned`` were not run. The run used
-       the lowest-set-bit search of log depth, which a proof showed equal to
-       the present one. On the RTL before the parked-lookup and leave
-       changes, mid seeds 1 to 10 and max seeds 1 and 2 passed (108 of
-       108), and max seeds 3 to 10 passed on the release RTL before the
-       ingress change. In Verilator the sweep passed 257 of 260 runs at
-       the min, default and mid builds on the RTL before the ingress,
-       parked-lookup and leave changes. ``fault_fatal`` default seed 9 (two
-       fences in one cycle, fixed) and mid seed 2 (the cluster model's
-       owed time, fixed) now pass, and mid seed 3 is the data buffer checker
-       row above. Verilator was not rerun on the present RTL, and the max
-       build was not swept in Verilator.
+       passed 80 of 80 runs at the min build, 90 of 90 at the default build
+       and 90 of 90 at the mid build (seeds 1 to 10 of every test), and 28 of
+       28 at the max build, where ``random_mix`` and ``sf_victim`` seeds 1 to
+       10 and ``scrub_crossing`` seeds 1 to 8 ran and the other 62 max runs
+       were stopped for time. Before the fence, response and arbiter changes,
+       max seeds 3 to 10 passed 72 of 72 and seeds 1 and 2 passed 18 of 18.
+       In Verilator the sweep ran on the RTL before the snoop engine, fence,
+       response and arbiter changes and passed 349 of 350 runs, every build
+       at seeds 1 to 10. The failure is ``fault_recoverable`` at the max
+       build, seed 6 (the ingress log row). After each of those changes the
+       min build's ``random_mix``, ``sf_victim``, ``scrub_crossing`` and
+       ``hang_one_set_owned`` passed 40 of 40 in Verilator. The mid, default
+       and max builds were not swept in Verilator on the present RTL.
    * - Presence check and scrub moves
      - ``lost_readout`` at the default build, seed 1, failed in Verilator
        because the presence check ran four cycles before the SnpCleanInvalid

@@ -95,7 +95,7 @@ the equivalence checker are in `tools/` (see `tools/README.rst`).
 | `make regress` | the random tests on ten seeds and more at every build, outside CI |
 | `make synth` | synthesis and timing of the full-size design |
 | `make pnr` | synthesis, place and route and equivalence, outside CI |
-| `make gates` | the layout netlist from unknown state through reset and one test |
+| `make gates` | the layout build's synthesized netlist from unknown state through reset and one test |
 | `make model` | the protocol models, outside CI |
 
 Place and route takes the default build with a 16-entry tracker
@@ -116,9 +116,10 @@ ahead of the tracker, the DAT output stage that holds a beat for a missing
 credit, the REQ input buffers that hold a cluster while its error queue is
 full, and the reset synchronizer. It closes the victim hang, two losses of
 poison at a fence, the loss of a write-back queued at a leave, a leave that
-ended with snoop data or a scrub query owed, the delay of other clusters'
-snoops by a cluster that keeps its SNP credits back, and dropped error
-responses. Each figure below names the make target that measured it, on
+ended with snoop data, a scrub query or an error response owed, the loss
+of dirty data granted to a cluster after its `coh_req` fell, the delay of
+other clusters' snoops by a cluster that keeps its SNP credits back, and
+dropped error responses. Each figure below names the make target that measured it, on
 the present RTL unless the row says otherwise (seed 1 for the
 simulations). `doc/known_issues.rst` lists every miss and open weakness.
 
@@ -132,37 +133,33 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
 | Worst setup slack at 333 MHz, slow corner | 0 ps or more | +43.0 ps | `make synth` |
 | Cells at the default build | | 276,588 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner, earlier RTL | 0 ps or more | 776.7 ps and 1,313.4 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner, earlier RTL | 0 ps or more | 71.4 ps and 16.3 ps | `make pnr` |
-| Layout, earlier RTL: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
-| Routed netlist equal to synthesized netlist, earlier RTL | proved | proved | `make pnr` |
-| Synthesized netlist equal to RTL, earlier RTL | proved | proved | `make pnr` |
-| Netlist from unknown state, earlier RTL: control outputs known after reset, one test | pass | pass | `make gates` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 533.8 ps and 1,220.9 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 48.5 ps and 0.5 ps | `make pnr` |
+| Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
+| Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
+| Synthesized netlist equal to RTL | proved | proved | `make pnr` |
+| Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
 | Mutants killed | every row | 38 of 38 | `make mutants-ci` (run by `make ci`) |
 | Line and branch coverage, without the max build's Verilator runs | 90% | 99.3% and 97.3% | `make coverage-report` (run by `make ci`) |
 | Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report` (run by `make ci`) |
 
-The layout, the equivalence proofs and the netlist test ran on the RTL
-before the leave, parked-lookup, ingress, fence count and arbiter changes
-of this release and were not rerun. The proof of the synthesized netlist
-takes the reset synchronizer apart: it is proved alone, and the design is
-proved with it and the RAM macros as boxes compared at their pins. The
-layout meets hold after 93,140 hold buffers (see the known issues).
+The proof of the synthesized netlist takes the reset synchronizer apart: it
+is proved alone, and the design is proved with it and the RAM macros as
+boxes compared at their pins. The layout meets hold after 100,522 hold
+buffers, and its hold slack at the fast corner is 0.5 ps (see the known
+issues).
 
 `make regress` ran in the four-state simulator on the present RTL: 80 of 80
-runs at the min build, 89 of 90 at the default build and 90 of 90 at the
-mid build (seeds 1 to 10 of every test), and 13 of 13 at the max build
-(seeds 1 and 2; five of the 18 runs were not run). The default failure,
-`fault_mix` seed 4, is a fault of the reference model and is listed. In Verilator the sweep
-passed 257 of 260 runs at the min, default and mid builds on an earlier
-RTL. `doc/known_issues.rst` gives the details.
+runs at the min build, 90 of 90 at the default build and 90 of 90 at the
+mid build (seeds 1 to 10 of every test), and 28 of 28 at the max build
+(`random_mix` and `sf_victim` seeds 1 to 10, `scrub_crossing` seeds 1 to 8),
+where the other max runs were stopped for time. On the RTL before the fence,
+response and arbiter changes the max build passed 72 of 72 runs at seeds 3
+to 10. In Verilator the sweep passed 349 of 350 runs on the RTL before the
+snoop engine, fence, response and arbiter changes, and the min build's
+`random_mix`, `sf_victim`, `scrub_crossing` and `hang_one_set_owned` passed
+40 of 40 after each of those changes. The failure, `fault_recoverable` at
+the max build, seed 6, is listed. `doc/known_issues.rst` gives the details.
 
-The last full `make ci` on a clean clone took 40 minutes, against the
-half-hour aim. In it the max build's Verilator model ran past the 2,400 s
-build limit, because the test sequences, now a coroutine of 8 to 10 MB,
-were compiled at `-O1` together with the design, so the coverage figures
-above lack the max build's Verilator runs. Since then every C++ file of a
-model is compiled on its own and files past 4 MB stay unoptimised: the max
-model builds in 568 s, and its eight longest runs pass in Verilator in 48
-to 61 s each (`make test`). A full `make ci` was not rerun after that
-change.
+The mutant and coverage figures above come from the last full `make ci` on a
+clean clone, which ran before the rows and tests added since.
