@@ -92,6 +92,12 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        flits, so the specification must also state the condition. Neither
        was done. The four-state run of the seed draws other faulty clusters
        and passes.
+   * - Prefix pick without a simulation twin
+     - The equality of ``cghn_first_one_prefix`` with the increment pick is
+       proved in ``formal/`` at the sizes the design uses, but it has no
+       concurrent-assertion checker run in the simulators, as the other
+       formal properties have. A bound checker was written but not run at the
+       top level in Verilator, so it was not added.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 9, requests only) are bounded, not full.
