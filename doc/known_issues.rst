@@ -259,9 +259,9 @@ named.
        requester's collected dirty data (``fence_collected_write_error``).
    * - CI time past the half-hour aim
      - The Verilator models are compiled file by file with the
-       test-sequence file unoptimised. ``make ci`` on a clean clone of the
-       release took 26 minutes on the 8-core machine, where it had taken 40
-       minutes with the max-build model past the 2,400 s build limit.
+       test-sequence file unoptimised. ``make ci`` on a clean clone took 26
+       to 28 minutes on the 8-core machine, where it had taken 40 minutes
+       with the max-build model past the 2,400 s build limit.
    * - Timing at 333 MHz
      - The expiring-entry pick of the snoop engine and the picks of the
        round-robin arbiters over 16 requesters are a prefix OR of log depth,

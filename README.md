@@ -139,8 +139,8 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
 | Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
-| Mutants killed | every row | 38 of 38 | `make mutants-ci` (run by `make ci`) |
-| Line and branch coverage, without the max build's Verilator runs | 90% | 99.3% and 97.3% | `make coverage-report` (run by `make ci`) |
+| Mutants killed | every row marked for CI | 52 of 52 | `make mutants-ci` (run by `make ci`) |
+| Line and branch coverage | 90% | 99.5% and 97.5% | `make coverage-report` (run by `make ci`) |
 | Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report` (run by `make ci`) |
 
 The proof of the synthesized netlist takes the reset synchronizer apart: it
@@ -161,5 +161,8 @@ snoop engine, fence, response and arbiter changes, and the min build's
 40 of 40 after each of those changes. The failure, `fault_recoverable` at
 the max build, seed 6, is listed. `doc/known_issues.rst` gives the details.
 
-The mutant and coverage figures above come from the last full `make ci` on a
-clean clone, which ran before the rows and tests added since.
+`make ci` on a clean clone of the present main with an empty home folder
+took 28 minutes on the 8-core machine. Lint, elaboration and the formal
+proofs were clean, and 622 test runs passed, with `stale_bits_stress` in
+both simulators as the two known failures. Of the 54 mutant rows, 52 are run
+in CI, m49 is proved equivalent and m45 survives (see the known issues).
