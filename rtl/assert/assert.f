@@ -1,9 +1,4 @@
-rtl/assert/cghn_fifo_chk.sv
-rtl/assert/cghn_credit_chk.sv
-rtl/assert/cghn_rr_arb_chk.sv
-rtl/assert/cghn_ram_1p_chk.sv
-rtl/assert/cghn_ram_1r1w_chk.sv
-rtl/assert/cghn_prim_bind.sv
+-f rtl/assert/prim_assert.f
 rtl/assert/cghn_ingress_chk.sv
 rtl/assert/cghn_rsp_chk.sv
 rtl/assert/cghn_rsp_datq_chk.sv
