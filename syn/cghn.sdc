@@ -7,11 +7,15 @@
 # ----------------------------------------------------------------------------
 
 # ASAP7 libraries count time in picoseconds and load in femtofarads.
-set clk_period       3000
-set clk_uncertainty  50
+# Setup carries jitter and skew variation. Hold launches and captures on
+# the same edge, so no jitter applies and only skew variation is left.
+set clk_period             3000
+set clk_setup_uncertainty    50
+set clk_hold_uncertainty     10
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty $clk_uncertainty [get_clocks clk]
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $clk_hold_uncertainty  [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Port delays
