@@ -11,3 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*/cghn_pkg.sv"
 
 // The field helpers take a whole address or set and return some of its bits.
 lint_off -rule UNUSEDSIGNAL -file "*/cghn_pkg.sv"
+
+// System cache slice package, for the same reasons
+lint_off -rule UNUSEDPARAM -file "*/cghn_slc_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/cghn_slc_pkg.sv"

@@ -139,8 +139,8 @@ package cghn_slc_pkg;
   // Admission, ingress to tracker
   // ==========================================================================
 
-  // Beat order of a burst: the half of the line that beat 0 names, and
-  // whether a second beat follows in the other half.
+  // Beat 0 is the half that addr[5] names in every accepted form, and a
+  // second beat takes the other half.
   typedef struct packed {
     logic       write;
     id_t        id;
