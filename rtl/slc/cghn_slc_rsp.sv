@@ -1,0 +1,225 @@
+// ============================================================================
+// cghn_slc_rsp.sv : upstream read data and write responses
+// ============================================================================
+
+module cghn_slc_rsp
+  import cghn_slc_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    input  trk_vec_t  trk_rsp_rvalid,
+    input  trk_vec_t  trk_rsp_bvalid,
+    input  rsp_info_t trk_rsp_info       [TRK_DEPTH],
+    output logic      rsp_trk_rdone_valid,
+    output trk_t      rsp_trk_rdone_entry,
+    output logic      rsp_trk_bdone_valid,
+    output trk_t      rsp_trk_bdone_entry,
+    output trk_t      rsp_lbf_rbeat_entry,
+    output logic      rsp_lbf_rbeat_half,
+    input  data_t     lbf_rsp_rbeat_data,
+    output logic      slc_up_rvalid,
+    input  logic      up_slc_rready,
+    output id_t       slc_up_rid,
+    output data_t     slc_up_rdata,
+    output resp_t     slc_up_rresp,
+    output logic      slc_up_rlast,
+    output logic      slc_up_bvalid,
+    input  logic      up_slc_bready,
+    output id_t       slc_up_bid,
+    output resp_t     slc_up_bresp
+);
+
+  trk_vec_t        r_request;
+  trk_vec_t        r_sending;
+  trk_t            r_pick;
+  rsp_info_t       r_pick_info;
+  logic            r_found;
+  logic            r_load;
+  logic            r_start;
+  logic            r_fill;
+  logic            burst_valid_q;
+  trk_t            burst_entry_q;
+  id_t             burst_id_q;
+  resp_t           burst_resp_q;
+  logic      [7:0] burst_len_q;
+  logic      [7:0] burst_beat_q;
+  logic            burst_half_q;
+  trk_t            beat_entry;
+  logic            beat_half;
+  id_t             beat_id;
+  resp_t           beat_resp;
+  logic            beat_last;
+  logic            r_valid_q;
+  trk_t            r_entry_q;
+  id_t             r_id_q;
+  data_t           r_data_q;
+  resp_t           r_resp_q;
+  logic            r_last_q;
+  trk_vec_t        b_request;
+  trk_vec_t        b_sending;
+  trk_t            b_pick;
+  id_t             b_pick_id;
+  resp_t           b_pick_resp;
+  logic            b_found;
+  logic            b_load;
+  logic            b_fill;
+  logic            b_valid_q;
+  trk_t            b_entry_q;
+  id_t             b_id_q;
+  resp_t           b_resp_q;
+  // The picks are used by index
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)trk_vec_t        r_grant;
+  (* unused *)trk_vec_t        b_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Read pick
+  // ==========================================================================
+
+  // The entry whose last beat waits in the output register is still shown
+  // ready, so it is masked from the pick.
+  assign r_sending = r_valid_q ? (trk_vec_t'(1) << r_entry_q) : '0;
+  assign r_request = trk_rsp_rvalid & ~r_sending;
+  assign r_found   = r_request != '0;
+
+  cghn_rr_arb #(
+      .N(TRK_DEPTH)
+  ) u_r_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (r_request),
+      .arb_advance  (r_start),
+      .arb_gnt      (r_grant),
+      .arb_gnt_index(r_pick)
+  );
+
+  assign r_pick_info = trk_rsp_info[r_pick];
+
+  // ==========================================================================
+  // Read burst
+  // ==========================================================================
+
+  // A burst runs to its last beat before another is picked.
+  assign r_load = !r_valid_q || up_slc_rready;
+  assign r_start = r_load && !burst_valid_q && r_found;
+  assign r_fill = r_load && (burst_valid_q || r_found);
+
+  assign beat_entry = burst_valid_q ? burst_entry_q : r_pick;
+  assign beat_half = burst_valid_q ? burst_half_q : r_pick_info.half;
+  assign beat_id = burst_valid_q ? burst_id_q : r_pick_info.id;
+  assign beat_resp = burst_valid_q ? burst_resp_q : r_pick_info.resp;
+  assign beat_last = burst_valid_q ? (burst_beat_q == burst_len_q) : (r_pick_info.len == 8'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_valid_q <= 1'b0;
+    end else if (r_fill) begin
+      burst_valid_q <= !beat_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_start) begin
+      burst_entry_q <= r_pick;
+      burst_id_q    <= r_pick_info.id;
+      burst_resp_q  <= r_pick_info.resp;
+      burst_len_q   <= r_pick_info.len;
+    end
+  end
+
+  // Beat 1 takes the other half. Later beats exist only for errors and
+  // carry no data.
+  always_ff @(posedge clk) begin
+    if (r_fill) begin
+      burst_beat_q <= r_start ? 8'd1 : burst_beat_q + 8'd1;
+      burst_half_q <= !beat_half;
+    end
+  end
+
+  assign rsp_lbf_rbeat_entry = beat_entry;
+  assign rsp_lbf_rbeat_half  = beat_half;
+
+  // ==========================================================================
+  // R register
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else if (r_load) begin
+      r_valid_q <= r_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fill) begin
+      r_entry_q <= beat_entry;
+      r_id_q    <= beat_id;
+      r_data_q  <= (beat_resp == AXI_OKAY) ? lbf_rsp_rbeat_data : '0;
+      r_resp_q  <= beat_resp;
+      r_last_q  <= beat_last;
+    end
+  end
+
+  assign slc_up_rvalid       = r_valid_q;
+  assign slc_up_rid          = r_id_q;
+  assign slc_up_rdata        = r_data_q;
+  assign slc_up_rresp        = r_resp_q;
+  assign slc_up_rlast        = r_last_q;
+
+  assign rsp_trk_rdone_valid = r_valid_q && up_slc_rready && r_last_q;
+  assign rsp_trk_rdone_entry = r_entry_q;
+
+  // ==========================================================================
+  // Write response pick
+  // ==========================================================================
+
+  assign b_sending           = b_valid_q ? (trk_vec_t'(1) << b_entry_q) : '0;
+  assign b_request           = trk_rsp_bvalid & ~b_sending;
+  assign b_found             = b_request != '0;
+  assign b_load              = !b_valid_q || up_slc_bready;
+  assign b_fill              = b_load && b_found;
+
+  cghn_rr_arb #(
+      .N(TRK_DEPTH)
+  ) u_b_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_req      (b_request),
+      .arb_advance  (b_fill),
+      .arb_gnt      (b_grant),
+      .arb_gnt_index(b_pick)
+  );
+
+  assign b_pick_id   = trk_rsp_info[b_pick].id;
+  assign b_pick_resp = trk_rsp_info[b_pick].resp;
+
+  // ==========================================================================
+  // B register
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else if (b_load) begin
+      b_valid_q <= b_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_fill) begin
+      b_entry_q <= b_pick;
+      b_id_q    <= b_pick_id;
+      b_resp_q  <= b_pick_resp;
+    end
+  end
+
+  assign slc_up_bvalid       = b_valid_q;
+  assign slc_up_bid          = b_id_q;
+  assign slc_up_bresp        = b_resp_q;
+
+  assign rsp_trk_bdone_valid = b_valid_q && up_slc_bready;
+  assign rsp_trk_bdone_entry = b_entry_q;
+
+endmodule
