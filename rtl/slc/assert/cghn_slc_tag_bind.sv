@@ -1,0 +1,40 @@
+// ============================================================================
+// cghn_slc_tag_bind.sv : checker bind for the tag pipeline
+// ============================================================================
+
+bind cghn_slc_tag cghn_slc_tag_chk u_cghn_slc_tag_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .trk_tag_op_valid  (trk_tag_op_valid),
+    .trk_tag_op        (trk_tag_op),
+    .tag_trk_op_ready  (tag_trk_op_ready),
+    .mnt_tag_op_valid  (mnt_tag_op_valid),
+    .mnt_tag_op        (mnt_tag_op),
+    .tag_mnt_op_ready  (tag_mnt_op_ready),
+    .tag_bank_free     (tag_bank_free),
+    .tag_res_valid_s3  (tag_res_valid_s3),
+    .reg_tag_part_limit(reg_tag_part_limit),
+    .tag_reg_part_occ  (tag_reg_part_occ),
+    .credit_free_slots (credit_free_slots),
+    .credit_wb_count   (credit_wb_count),
+    .credit_owt_count  (credit_owt_count),
+    .credit_walk_count (credit_walk_count),
+    .bank_read_s1      (bank_read_s1),
+    .bank_write_s3     (bank_write_s3),
+    .valid_s1          (valid_s1),
+    .part_s1           (part_s1),
+    .valid_s2          (valid_s2),
+    .op_s2             (op_s2),
+    .set_in_s2         (set_in_s2),
+    .locked_in_s2      (locked_in_s2),
+    .part_ways_s2      (part_ways_s2),
+    .part_s2           (part_s2),
+    .at_limit_s2       (at_limit_s2),
+    .take_s2           (take_s2),
+    .drop_s2           (drop_s2),
+    .drop_part_s2      (drop_part_s2),
+    .res_s2            (res_s2),
+    .new_set_s2        (new_set_s2),
+    .valid_s3          (valid_s3),
+    .new_set_s3        (new_set_s3)
+);
