@@ -14,7 +14,8 @@ MAKEFLAGS += --output-sync=target --no-print-directory
 include tools/tools.mk
 
 .PHONY: help ci lint test test-unit test-top regress coverage formal elab \
-        synth pnr pnr-lec gates model measure coverage-report mutants mutants-ci tools-check clean FORCE
+        synth synth-slc pnr pnr-lec gates model measure coverage-report mutants mutants-ci \
+        tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -28,12 +29,23 @@ LIST_mid     := rtl/cghn_mid.f
 LIST_max     := rtl/cghn_max.f
 SIM_LIST     := rtl/cghn_sim.f
 
+# System cache slice, a block of its own with its own lists
+SLC_TOP          := cghn_slc_top
+SLC_LIST_default := rtl/slc/cghn_slc.f
+SLC_LIST_min     := rtl/slc/cghn_slc_min.f
+SLC_LIST_mid     := rtl/slc/cghn_slc_mid.f
+SLC_LIST_max     := rtl/slc/cghn_slc_max.f
+SLC_SIM_LIST     := rtl/slc/cghn_slc_sim.f
+
 MACROS       := fakeram7_256x256 fakeram_512x8 fakeregfile_64x64
 MACRO_STUBS  := $(MACROS:%=syn/stubs/%.sv)
 
 # Parameter defines of a build, as its list's +define+ lines give them
 build_defines = $(if $(LIST_$1),$(shell sed -n \
   's/^[[:space:]]*\(+define+[^[:space:]]*\).*/\1/p' $(LIST_$1) 2>/dev/null),\
+  +define+UNKNOWN_BUILD_$1)
+slc_build_defines = $(if $(SLC_LIST_$1),$(shell sed -n \
+  's/^[[:space:]]*\(+define+[^[:space:]]*\).*/\1/p' $(SLC_LIST_$1) 2>/dev/null),\
   +define+UNKNOWN_BUILD_$1)
 
 # Files that the lists name, nested lists included, and that are missing
@@ -57,7 +69,8 @@ FLIST_MISSING = awk ' \
 list_missing = $(strip $(shell $(FLIST_MISSING) $1))
 
 # Files of a build and of the simulation list that are missing
-build_missing = $(call list_missing,$(LIST_$1) $(SIM_LIST))
+build_missing     = $(call list_missing,$(LIST_$1) $(SIM_LIST))
+slc_build_missing = $(call list_missing,$(SLC_LIST_$1) $(SLC_SIM_LIST))
 
 # Stop a target whose input files are missing
 # $(call require,label,missing files)
@@ -84,6 +97,7 @@ help:
 	@echo "make formal        formal proofs"
 	@echo "make elab          synthesis lint of every shipped build"
 	@echo "make synth         synthesis and timing of the full-size design"
+	@echo "make synth-slc     synthesis and timing of the system cache slice"
 	@echo "make pnr           place and route"
 	@echo "make pnr-lec       equivalence of the last layout alone"
 	@echo "make gates         netlist of make pnr: reset from X and one test"
@@ -163,12 +177,13 @@ SLANG_FLAGS := --timescale 1ns/1ps --error-limit 0 -Weverything -Werror \
                -Wno-sign-conversion \
                -Wno-case-enum-explicit
 
-LINT_TARGETS := $(BUILDS:%=lint-%)
-LOG_LINES    := 40
+LINT_TARGETS     := $(BUILDS:%=lint-%)
+SLC_LINT_TARGETS := $(BUILDS:%=lint-slc-%)
+LOG_LINES        := 40
 
-.PHONY: $(LINT_TARGETS)
+.PHONY: $(LINT_TARGETS) $(SLC_LINT_TARGETS)
 
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) $(SLC_LINT_TARGETS)
 	@echo "lint: every build is clean"
 
 $(LINT_TARGETS): lint-%:
@@ -189,6 +204,24 @@ $(LINT_TARGETS): lint-%:
 	  exit 1; \
 	fi
 
+$(SLC_LINT_TARGETS): lint-slc-%:
+	@mkdir -p $(LINT_DIR)
+	$(call require,lint slc $*,$(call slc_build_missing,$*))
+	@sources="$(call slc_build_defines,$*) -f $(SLC_SIM_LIST)"; \
+	status=0; \
+	$(VERILATOR) $(VL_LINT_FLAGS) --top-module $(SLC_TOP) $$sources \
+	  > $(LINT_DIR)/slc.$*.verilator.log 2>&1 || status=1; \
+	$(SLANG) $(SLANG_FLAGS) --top $(SLC_TOP) $$sources \
+	  > $(LINT_DIR)/slc.$*.slang.log 2>&1 || status=1; \
+	if [ $$status -eq 0 ]; then \
+	  echo "lint slc $*: clean"; \
+	else \
+	  head -n $(LOG_LINES) $(LINT_DIR)/slc.$*.verilator.log; \
+	  head -n $(LOG_LINES) $(LINT_DIR)/slc.$*.slang.log; \
+	  echo "lint slc $*: FAILED, logs in $(LINT_DIR)/slc.$*.*.log"; \
+	  exit 1; \
+	fi
+
 # ============================================================================
 # Tests
 # ============================================================================
@@ -198,21 +231,31 @@ SIMS         ?= verilator fourstate
 TEST_TIMEOUT ?= 300
 TEST         ?=
 
-UNIT_LISTS   := $(wildcard dv/unit/*/tb_*.f)
-UNIT_TESTS   := $(basename $(notdir $(UNIT_LISTS)))
-unit_list     = $(filter %/$1.f,$(UNIT_LISTS))
+UNIT_LISTS     := $(wildcard dv/unit/*/tb_*.f)
+SLC_UNIT_LISTS := $(wildcard dv/slc/unit/*/tb_*.f)
+UNIT_TESTS     := $(basename $(notdir $(UNIT_LISTS)))
+SLC_UNIT_TESTS := $(basename $(notdir $(SLC_UNIT_LISTS)))
+unit_list       = $(filter %/$1.f,$(UNIT_LISTS) $(SLC_UNIT_LISTS))
 
 TOP_TB       := tb_cghn_top
 TOP_TB_LIST  := dv/tb/tb_cghn_top.f
 TOP_TESTS    := dv/tests/top.list
 KNOWN_FAIL   := dv/tests/known_fail.list
 
-# Names of the known failures, one a line
-KNOWN_NAMES   = sed 's/\#.*//' $(KNOWN_FAIL) 2>/dev/null | awk 'NF { print $$1 }'
+SLC_TB         := tb_cghn_slc_top
+SLC_TB_LIST    := dv/slc/tb/tb_cghn_slc_top.f
+SLC_TESTS      := dv/slc/tests/top.list
+SLC_KNOWN_FAIL := dv/slc/tests/known_fail.list
 
-# One run a line of the test list, named test.build.seed. A seed range
+# Names of the known failures, one a line; the slice's carry the prefix slc:
+KNOWN_NAMES   = { sed 's/\#.*//' $(KNOWN_FAIL) 2>/dev/null | awk 'NF { print $$1 }'; \
+                  sed 's/\#.*//' $(SLC_KNOWN_FAIL) 2>/dev/null \
+                    | awk 'NF { print "slc:" $$1 }'; }
+
+# One run a line of a test list, named test.build.seed. A seed range
 # (first-last) gives one run a seed.
-TOP_RUNS := $(shell awk ' \
+# $(call list_runs,test list)
+list_runs = $(shell awk ' \
   { sub(/#.*/, "") } \
   NF == 0 { next } \
   { first = $$2; last = $$2; if (split($$2, range, "-") == 2) { first = range[1]; last = range[2] } } \
@@ -220,7 +263,10 @@ TOP_RUNS := $(shell awk ' \
     || ($$3 != "" && $$3 !~ /^(default|min|mid|max)$$/) \
     { print "unparsed-line-" NR ".default.0"; next } \
   { for (seed = first + 0; seed <= last + 0; seed++) \
-      print $$1 "." ($$3 == "" ? "default" : $$3) "." seed }' $(TOP_TESTS) 2>/dev/null)
+      print $$1 "." ($$3 == "" ? "default" : $$3) "." seed }' $1 2>/dev/null)
+
+TOP_RUNS := $(call list_runs,$(TOP_TESTS))
+SLC_RUNS := $(call list_runs,$(SLC_TESTS))
 
 run_test_name = $(firstword $(subst ., ,$1))
 run_build     = $(word 2,$(subst ., ,$1))
@@ -229,19 +275,27 @@ run_seed      = $(word 3,$(subst ., ,$1))
 ALL_UNIT_TESTS := $(UNIT_TESTS)
 ALL_TOP_RUNS   := $(TOP_RUNS)
 
+# A name picks runs of both blocks; slc:NAME picks the slice's alone.
 ifneq ($(TEST),)
-UNIT_TESTS := $(filter $(TEST) $(addprefix tb_,$(TEST)),$(UNIT_TESTS))
-TOP_RUNS   := $(foreach run,$(TOP_RUNS),$(if $(filter $(TEST),$(run) \
-                $(call run_test_name,$(run))),$(run)))
+SLC_TEST       := $(patsubst slc:%,%,$(TEST))
+HOME_TEST      := $(filter-out slc:%,$(TEST))
+UNIT_TESTS     := $(filter $(HOME_TEST) $(addprefix tb_,$(HOME_TEST)),$(UNIT_TESTS))
+SLC_UNIT_TESTS := $(filter $(SLC_TEST) $(addprefix tb_,$(SLC_TEST)),$(SLC_UNIT_TESTS))
+TOP_RUNS       := $(foreach run,$(TOP_RUNS),$(if $(filter $(HOME_TEST),$(run) \
+                    $(call run_test_name,$(run))),$(run)))
+SLC_RUNS       := $(foreach run,$(SLC_RUNS),$(if $(filter $(SLC_TEST),$(run) \
+                    $(call run_test_name,$(run))),$(run)))
 endif
 
-UNIT_RESULTS := $(foreach sim,$(SIMS),$(UNIT_TESTS:%=$(TEST_DIR)/$(sim)/unit/%.result))
-TOP_RESULTS  := $(foreach sim,$(SIMS),$(TOP_RUNS:%=$(TEST_DIR)/$(sim)/top/%.result))
+UNIT_RESULTS     := $(foreach sim,$(SIMS),$(UNIT_TESTS:%=$(TEST_DIR)/$(sim)/unit/%.result))
+SLC_UNIT_RESULTS := $(foreach sim,$(SIMS),$(SLC_UNIT_TESTS:%=$(TEST_DIR)/$(sim)/unit/%.result))
+TOP_RESULTS      := $(foreach sim,$(SIMS),$(TOP_RUNS:%=$(TEST_DIR)/$(sim)/top/%.result))
+SLC_RESULTS      := $(foreach sim,$(SIMS),$(SLC_RUNS:%=$(TEST_DIR)/$(sim)/slc/%.result))
 
 # The largest builds take longest to build and run, so their runs are asked
 # for first and their models start building at once.
 COST_ORDER   := max mid default min
-ORDERED_TOP  := $(foreach build,$(COST_ORDER),$(foreach result,$(TOP_RESULTS),\
+ORDERED_TOP  := $(foreach build,$(COST_ORDER),$(foreach result,$(TOP_RESULTS) $(SLC_RESULTS),\
                   $(if $(filter $(build),$(call run_build,$(notdir $(result)))),$(result))))
 
 # Verilator
@@ -339,6 +393,7 @@ top_build = $(call run_build,$*)
 top_seed  = $(call run_seed,$*)
 top_args  = +test=$(top_name) +seed=$(top_seed)
 top_lists = $(LIST_$(top_build)) $(TOP_TB_LIST)
+slc_lists = $(SLC_LIST_$(top_build)) $(SLC_TB_LIST)
 
 # Commands of one run
 vl_unit_build = $(call vl_build,$*,-f $(call unit_list,$*),$(call unit_list,$*))
@@ -353,12 +408,22 @@ fs_unit_run   = $(call SIM_RUN,$*,-f $(call unit_list,$*) +seed=$(FS_UNIT_SEED),
 fs_top_run    = $(call SIM_RUN,$(TOP_TB),$(call build_defines,$(top_build)) \
                   -f $(TOP_TB_LIST) $(top_args),$(top_seed),\
                   $(FS_DIR)/cache/top.$(top_build))
+vl_slc_build  = $(call vl_build,$(SLC_TB),$(call slc_build_defines,$*) \
+                  -f $(SLC_TB_LIST),$(SLC_LIST_$*) $(SLC_TB_LIST))
+vl_slc_run    = $(VL_DIR)/slc/$(top_build).obj/$(SLC_TB) $(top_args) \
+                  $(call vl_run_flags,$(top_seed),slc.$*)
+fs_slc_run    = $(call SIM_RUN,$(SLC_TB),$(call slc_build_defines,$(top_build)) \
+                  -f $(SLC_TB_LIST) $(top_args),$(top_seed),\
+                  $(FS_DIR)/cache/slc.$(top_build))
 
 $(VL_DIR)/unit/%.model: FORCE
 	$(vl_unit_build)
 
 $(VL_DIR)/top/%.model: FORCE
 	$(vl_top_build)
+
+$(VL_DIR)/slc/%.model: FORCE
+	$(vl_slc_build)
 
 .SECONDEXPANSION:
 .SECONDARY:
@@ -371,6 +436,10 @@ $(VL_DIR)/top/%.result: $(VL_DIR)/top/$$(call run_build,$$*).model FORCE
 	@mkdir -p $(VL_DIR)/coverage
 	$(call run_test,$(vl_top_run),TEST PASSED,$*,$(top_name),$<,)
 
+$(VL_DIR)/slc/%.result: $(VL_DIR)/slc/$$(call run_build,$$*).model FORCE
+	@mkdir -p $(VL_DIR)/coverage
+	$(call run_test,$(vl_slc_run),TEST PASSED,$*,$(top_name),$<,)
+
 # Elaborate one four-state model, to tell a build error from a failing test
 # $(call fs_build,top module,sources)
 fs_build = $(call model_build,$(call SIM_ELAB,$1,$2),)
@@ -381,6 +450,9 @@ $(FS_DIR)/unit/%.model: FORCE
 $(FS_DIR)/top/%.model: FORCE
 	$(call fs_build,$(TOP_TB),$(call build_defines,$*) -f $(TOP_TB_LIST))
 
+$(FS_DIR)/slc/%.model: FORCE
+	$(call fs_build,$(SLC_TB),$(call slc_build_defines,$*) -f $(SLC_TB_LIST))
+
 $(FS_DIR)/unit/%.result: $(FS_DIR)/unit/%.model FORCE
 	@mkdir -p $(FS_DIR)/cache/$*
 	$(call run_test,$(fs_unit_run),PASS,$*,$*,$<,$(call unit_list,$*))
@@ -388,6 +460,10 @@ $(FS_DIR)/unit/%.result: $(FS_DIR)/unit/%.model FORCE
 $(FS_DIR)/top/%.result: $(FS_DIR)/top/$$(call run_build,$$*).model FORCE
 	@mkdir -p $(FS_DIR)/cache/top.$(top_build)
 	$(call run_test,$(fs_top_run),TEST PASSED,$*,$(top_name),$<,$(top_lists))
+
+$(FS_DIR)/slc/%.result: $(FS_DIR)/slc/$$(call run_build,$$*).model FORCE
+	@mkdir -p $(FS_DIR)/cache/slc.$(top_build)
+	$(call run_test,$(fs_slc_run),TEST PASSED,$*,$(top_name),$<,$(slc_lists))
 
 # Print every result and close with the counts. Known failures count apart,
 # and a result that is missing counts as failed.
@@ -401,7 +477,8 @@ define test_summary
 	  BEGIN { split(known, names, " "); for (i in names) is_known[names[i]] = 1 } \
 	  { \
 	    label = ($$1 == "PASS") ? "pass" : "FAIL"; \
-	    if (is_known[$$4] || is_known[$$5]) { \
+	    block = ($$3 == "slc") ? "slc:" : ""; \
+	    if (is_known[block $$4] || is_known[block $$5]) { \
 	      label = "known"; known_count++; \
 	      if ($$1 == "PASS") $$6 = "passes now"; \
 	    } else if ($$1 == "PASS") passed++; \
@@ -418,18 +495,19 @@ define test_summary
 endef
 
 # A full run needs the top-level list, and a named run needs a match.
-top_list_error = $(if $(TEST),$(if $(strip $(UNIT_TESTS)$(TOP_RUNS)),,no test matches \
-                   TEST=$(TEST)),$(if $(wildcard $(TOP_TESTS)),,$(TOP_TESTS) \
-                   is missing))
+top_list_error = $(if $(TEST),$(if $(strip $(UNIT_TESTS)$(SLC_UNIT_TESTS)$(TOP_RUNS)$(SLC_RUNS)),,\
+                   no test matches TEST=$(TEST)),$(if $(wildcard $(TOP_TESTS)),,$(TOP_TESTS) \
+                   is missing)$(if $(wildcard $(SLC_TESTS)),, $(SLC_TESTS) is missing))
 
-test: $(ORDERED_TOP) $(UNIT_RESULTS)
-	$(call test_summary,$(UNIT_RESULTS) $(TOP_RESULTS),$(top_list_error))
+test: $(ORDERED_TOP) $(UNIT_RESULTS) $(SLC_UNIT_RESULTS)
+	$(call test_summary,$(UNIT_RESULTS) $(SLC_UNIT_RESULTS) $(TOP_RESULTS) \
+	  $(SLC_RESULTS),$(top_list_error))
 
-test-unit: $(UNIT_RESULTS)
+test-unit: $(UNIT_RESULTS) $(SLC_UNIT_RESULTS)
 	$(call test_summary,$^,$(if $(TEST),$(top_list_error)))
 
 test-top: $(ORDERED_TOP)
-	$(call test_summary,$(TOP_RESULTS),$(top_list_error))
+	$(call test_summary,$(TOP_RESULTS) $(SLC_RESULTS),$(top_list_error))
 
 # ============================================================================
 # Seed sweep
@@ -437,11 +515,13 @@ test-top: $(ORDERED_TOP)
 
 # The random tests on many seeds at every build, outside CI. The sweep list
 # has the form of the top-level list and is run by the same rules.
-REGRESS_TESTS := dv/tests/regress.list
-REGRESS_SIMS  ?= verilator
+REGRESS_TESTS     := dv/tests/regress.list
+SLC_REGRESS_TESTS := dv/slc/tests/regress.list
+REGRESS_SIMS      ?= verilator
 
 regress:
-	@$(MAKE) test-top TOP_TESTS=$(REGRESS_TESTS) SIMS="$(REGRESS_SIMS)"
+	@$(MAKE) test-top TOP_TESTS=$(REGRESS_TESTS) SLC_TESTS=$(SLC_REGRESS_TESTS) \
+	  SIMS="$(REGRESS_SIMS)"
 
 # ============================================================================
 # Coverage
@@ -502,6 +582,7 @@ coverage-report:
 MEASURE_DIR     := build/measure
 MEASURE_RUNS    := miss_latency:MISS_LATENCY throughput:THROUGHPUT \
                    stale_bits:STALE_PCT silent_cluster:FENCE_CYCLES
+SLC_MEASURE_RUNS := hit_latency:HIT_LATENCY miss_latency:MISS_LATENCY
 
 # The stale-bit measurement runs four walks of the scrubber over 2,048 sets,
 # which is longer than a per-landing test may take.
@@ -525,6 +606,19 @@ measure:
 	    status=1; \
 	  fi; \
 	done; \
+	for run in $(SLC_MEASURE_RUNS); do \
+	  test=$${run%%:*}; key=$${run##*:}; log=$(MEASURE_DIR)/slc.$$test.log; \
+	  mkdir -p $(MEASURE_DIR)/cache.slc.$$test; \
+	  if timeout $(MEASURE_TIMEOUT) $(call SIM_RUN,$(SLC_TB),-f $(SLC_TB_LIST) \
+	      +test=$$test +seed=1,1,$(MEASURE_DIR)/cache.slc.$$test) > $$log 2>&1 \
+	      && grep -q 'TEST PASSED' $$log && grep -q "^$$key" $$log; then \
+	    echo "measure: slc $$(grep -m1 "^$$key" $$log)"; \
+	  else \
+	    echo "measure: FAILED slc $$test, see $$log"; \
+	    grep -m1 "^$$key" $$log || true; \
+	    status=1; \
+	  fi; \
+	done; \
 	exit $$status
 
 # ============================================================================
@@ -541,13 +635,26 @@ formal:
 # Synthesis lint
 # ============================================================================
 
-ELAB_DIR     := build/elab
-ELAB_TARGETS := $(BUILDS:%=elab-%)
+ELAB_DIR         := build/elab
+ELAB_TARGETS     := $(BUILDS:%=elab-%)
+SLC_ELAB_TARGETS := $(BUILDS:%=elab-slc-%)
 
-.PHONY: $(ELAB_TARGETS)
+.PHONY: $(ELAB_TARGETS) $(SLC_ELAB_TARGETS)
 
-elab: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS) $(SLC_ELAB_TARGETS)
 	@echo "elab: every build is clean"
+
+$(SLC_ELAB_TARGETS): elab-slc-%:
+	@mkdir -p $(ELAB_DIR)
+	$(call require,elab slc $*,$(call list_missing,$(SLC_LIST_$*)))
+	@if $(call SYN_LINT,$(SLC_TOP),-f $(SLC_LIST_$*) $(MACRO_STUBS),$(MACROS)) \
+	    > $(ELAB_DIR)/slc.$*.log 2>&1; then \
+	  echo "elab slc $*: clean"; \
+	else \
+	  head -n $(LOG_LINES) $(ELAB_DIR)/slc.$*.log; \
+	  echo "elab slc $*: FAILED, log in $(ELAB_DIR)/slc.$*.log"; \
+	  exit 1; \
+	fi
 
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(ELAB_DIR)
@@ -603,6 +710,25 @@ synth:
 	  || { echo "synth: FAILED, negative or missing slack, see" \
 	         "$(SYNTH_DIR)/timing.rpt"; exit 1; }
 	@echo "synth: met, reports in $(SYNTH_DIR)"
+
+# The system cache slice at its default build, from its own constraints
+SLC_SYNTH_DIR := build/synth_slc
+SLC_SYNTH_SETTINGS = top=$(SLC_TOP) flist=$(SLC_LIST_default) sdc=syn/slc/cghn_slc.sdc \
+                     out=$(SLC_SYNTH_DIR) threads=$(shell nproc) 'libs=$(SYNTH_LIBS)' \
+                     'dont_use=$(SYNTH_DONT_USE)' 'blackboxes=$(MACROS)' \
+                     'sources=$(MACRO_STUBS)'
+
+synth-slc:
+	@mkdir -p $(SLC_SYNTH_DIR)
+	$(call require,synth-slc,$(call list_missing,$(SLC_LIST_default)) \
+	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS)))
+	@echo "synth-slc: $(SLC_TOP), log in $(SLC_SYNTH_DIR)/synth.log"
+	@$(call SYN_RUN,$(SLC_SYNTH_SETTINGS)) > $(SLC_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n $(LOG_LINES) $(SLC_SYNTH_DIR)/synth.log; exit 1; }
+	@$(call synth_summary,$(SLC_SYNTH_DIR)) | tee $(SLC_SYNTH_DIR)/summary.txt \
+	  || { echo "synth-slc: FAILED, negative or missing slack, see" \
+	         "$(SLC_SYNTH_DIR)/timing.rpt"; exit 1; }
+	@echo "synth-slc: met, reports in $(SLC_SYNTH_DIR)"
 
 # ============================================================================
 # Layout
@@ -810,7 +936,7 @@ $(MUTANT_DIR)/%.status: FORCE
 # ============================================================================
 
 clean:
-	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(SYNTH_DIR) $(MUTANT_DIR) \
+	rm -rf $(LINT_DIR) $(TEST_DIR) $(ELAB_DIR) $(SYNTH_DIR) $(SLC_SYNTH_DIR) $(MUTANT_DIR) \
 	  $(COVERAGE_DIR) $(PNR_DIR) $(GATES_DIR)
 
 FORCE:
