@@ -21,6 +21,11 @@ sfpipe_1  cghn_sfpipe -         WAYS=1
 sfpipe_2  cghn_sfpipe -         WAYS=2 TOKENS=2
 sflost_1  cghn_sfpipe -         WAYS=1 TOKENS=2 POISON_ON=true SHARERS_ON=true LOST_CLEAR_ON=true LIVE_ON=false
 sflost_2  cghn_sfpipe -         WAYS=2 TOKENS=1 POISON_ON=true SHARERS_ON=true LOST_CLEAR_ON=true LIVE_ON=false
+slc_req   cghn_slc_line -       ENTRIES=3 IDS=2 PARTIAL_ON=false FAIL_ON=false WALK_ON=false LIVE_ON=false
+slc_part  cghn_slc_line -       ENTRIES=2 IDS=1 FAIL_ON=false WALK_ON=false
+slc_fill  cghn_slc_line -       ENTRIES=2 IDS=1 PARTIAL_ON=false WALK_ON=false
+slc_walk  cghn_slc_line -       ENTRIES=1 IDS=1
+slc_all   cghn_slc_line -       ENTRIES=2 IDS=1 LIVE_ON=false
 '
 
 run_config() {
