@@ -299,9 +299,11 @@ slice with every one of them.
 6. A hit never meets a way that another request entry holds, because the
    line chain lets one entry of a line past admission. The decide stage
    needs no lock check for a hit, and a locked way is only excluded from
-   victims and from walk handling. The model holds a hit back from a way
-   that the walk entry holds, where the design serves it, so that case is
-   left to the bank queue order of item 8 and to the top-level tests.
+   victims and from walk handling. The model has only the clean-invalidate
+   walk, whose written-back line is invalid, so a hit on a way that the walk
+   entry holds never arises in it. A CLEAN walk leaves the line valid and
+   the design serves such a hit. That case is left to the bank queue order
+   of item 8 and to the top-level tests.
 7. A failed fill keeps its way lock and the head of its line chain until its
    ``OP_FILL_FAIL`` op has passed decide. The op's tag check then always
    holds.
