@@ -671,8 +671,13 @@ OKAY is an error. A write error of a requester goes back in its B (section
 6.2), a read error in its R (section 6.3), and a write-back error, which has
 no requester, is logged (section 9).
 
-A full write-back buffer or outstanding-write table only delays the
-requests that need them. The same holds for a full tracker (section 12).
+A read or a full-line write reserves a write-back slot and an
+outstanding-write entry before its lookup, because whether it allocates
+over a dirty line is known only at the lookup. A partial write reserves an
+outstanding-write entry. A full write-back buffer or outstanding-write
+table therefore delays every request that reserves one, hits included, and
+the reservation is returned after the lookup when it was not used. The
+same holds for a full tracker (section 12).
 
 11 Reset
 ========
@@ -777,11 +782,13 @@ one line, set, way or resource, or states that the order is free.
    * - A maintenance command while a walk runs or before the init walk ends
      - Refused with ``PSLVERR``, and nothing changes.
    * - A full tracker
-     - ``ARREADY`` and ``AWREADY`` stay low until an entry is free.
+     - The AR and AW input registers each take one more request, and then
+       ``ARREADY`` and ``AWREADY`` stay low until an entry is free.
        Backpressure only.
    * - Full write-back slots or a full outstanding-write table
-     - Requests that need them wait. Backpressure only, and walk visits are
-       made again.
+     - Every request that reserves them waits before its lookup (section
+       10), hits included. Backpressure only, and walk visits are made
+       again.
    * - The syndrome log full
      - The entry is dropped, ``LOST`` counts it and ``IRQ_STATUS.LOST`` is
        set. Nothing else changes.
