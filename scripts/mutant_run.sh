@@ -12,6 +12,12 @@ simulator=${MUTANT_SIM:-fourstate}
 time_limit=${MUTANT_TIMEOUT:-600}
 cd "$root"
 
+# The slice's rows run the slice's tests, named slc:TEST to make
+case $table in
+  dv/slc/*) block=slc ;;
+  *) block= ;;
+esac
+
 usage() {
   echo "usage: $0 ID | --summary [--record] ID.." >&2
   exit 2
@@ -49,7 +55,7 @@ summary() {
       mv "$table.new" "$table"
     fi
   done
-  echo "mutants: $killed killed, $waived waived, $failed not killed"
+  echo "mutants${block:+ $block}: $killed killed, $waived waived, $failed not killed"
   [ "$failed" -eq 0 ]
 }
 
@@ -115,7 +121,7 @@ NEW="$new" awk -v target="$line" \
    { print }' "$root/$file" > "$work/$file"
 
 # Test run
-make -C "$work" test TEST="$test" SIMS="$simulator" \
+make -C "$work" test TEST="${block:+$block:}$test" SIMS="$simulator" \
   TEST_TIMEOUT="$time_limit" > "$work/make.log" 2>&1 || true
 results=$(cat "$work"/build/test/"$simulator"/*/*.result 2>/dev/null || true)
 rm -rf "$work"/build/test/"$simulator"/*/*.obj

@@ -11,11 +11,17 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 table=${MUTANT_TABLE:-dv/mutants.tsv}
 cd "$root"
 
+# The slice's table draws over the slice's units and names the slice's tests
+case $table in
+  dv/slc/*) block=slc prefix=cghn_slc_ ;;
+  *) block= prefix=cghn_ ;;
+esac
+
 if [ -n "${MUTANT_SOURCES:-}" ]; then
   read -r -a sources <<< "$MUTANT_SOURCES"
 else
   sources=()
-  for file in rtl/cghn_*.sv; do
+  for file in rtl/${block:+$block/}${prefix}*.sv; do
     [[ $file == *_pkg.sv || $file == *_top.sv ]] || sources+=("$file")
   done
 fi
@@ -205,14 +211,14 @@ awk -F'\t' 'NR == FNR { if ($1 !~ /^(#|id$)/) seen[$2 "\t" $3] = 1; next }
 # A line goes to the testbench of its unit where there is one. Otherwise it
 # goes to the run whose coverage data hits it most often, a unit testbench
 # before a top-level test, and a line that no run reaches to random_mix.
-# Each data file is named after its run: unit.TEST.dat or
-# top.TEST.BUILD.SEED.dat.
+# Each data file is named after its run: unit.TEST.dat, top.TEST.BUILD.SEED.dat
+# or, for the slice, slc.TEST.BUILD.SEED.dat.
 coverage=${MUTANT_COVERAGE:-build/test/verilator/coverage}
 test_program='
   my ($file, $line, @data) = @ARGV;
   my ($best, $most) = ("-", 0);
   for my $data (@data) {
-    my ($name) = $data =~ m{(?:^|/)(?:unit|top)\.([^.]+)\.};
+    my ($name) = $data =~ m{(?:^|/)(?:unit|top|slc)\.([^.]+)\.};
     open(my $in, "<", $data) or next;
     my $hits = 0;
     while (my $text = <$in>) {
@@ -235,22 +241,21 @@ test_program='
 
 test_of_line() {
   local unit test=-
-  unit=$(basename "$1" .sv | sed 's/^cghn_ing_.*/cghn_ingress/; s/^cghn_fen_.*/cghn_fence/;
-    s/^cghn_snp_.*/cghn_snoop/; s/^cghn_trk_.*/cghn_tracker/;
-    s/^cghn_\(sf\|mem\)_.*/cghn_\1/')
-  for list in dv/unit/*/tb_"$unit".f; do
+  unit=$prefix$(basename "$1" .sv | sed "s/^$prefix//; s/^ing_.*/ingress/; s/^fen_.*/fence/;
+    s/^snp_.*/snoop/; s/^trk_.*/tracker/; s/^tag_.*/tag/; s/^\(sf\|mem\)_.*/\1/")
+  for list in dv/${block:+$block/}unit/*/tb_"$unit".f; do
     [ -f "$list" ] && test=tb_$unit
   done
 
   # A file with a testbench of its own goes to that testbench
-  for list in dv/unit/*/tb_"$(basename "$1" .sv)".f; do
+  for list in dv/${block:+$block/}unit/*/tb_"$(basename "$1" .sv)".f; do
     [ -f "$list" ] && test=tb_$(basename "$1" .sv)
   done
   if [ "$test" = - ]; then
-    test=$(perl -e "$test_program" "$1" "$2" "$coverage"/unit.*.dat)
+    test=$(perl -e "$test_program" "$1" "$2" "$coverage"/unit.${block:+tb_$prefix}*.dat)
   fi
   if [ "$test" = - ]; then
-    test=$(perl -e "$test_program" "$1" "$2" "$coverage"/top.*.dat)
+    test=$(perl -e "$test_program" "$1" "$2" "$coverage"/"${block:-top}".*.dat)
   fi
   if [ "$test" = - ]; then
     echo "mutants_draw: no run reaches $1:$2, random_mix named" >&2
