@@ -51,3 +51,14 @@ bind cghn_scrub cghn_scrub_chk u_cghn_scrub_chk (
     .scr_reg_deferred_event(scr_reg_deferred_event),
     .scr_reg_clear_count   (scr_reg_clear_count)
 );
+
+bind cghn_snoop cghn_first_one_prefix_chk #(
+    .N(ENTRIES)
+) u_expiring_prefix_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .first_vector(entry_expiring),
+    .first_found (expiring_found),
+    .first_onehot(expiring_onehot),
+    .first_index (expiring_index)
+);
