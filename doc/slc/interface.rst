@@ -578,14 +578,54 @@ the walk, a set with d recorded dirty ways is visited max(1, d) times by
 CLEAN and CLEAN_INVAL and once by INVAL. Such a walk makes SETS visits plus
 one for each dirty line beyond the first in its set. Under traffic a set
 needs further visits only for recorded ways that a visit found locked. Each
-lock is held by a live request, which retires without waiting for the walk,
-and a walk ends once each recorded way has been found unlocked at a visit.
+lock is held by a live request, which retires without waiting for the walk.
 Requests accepted after the command never add recorded ways.
+
+Two rules keep requests from holding a walk back:
+
+- When a visit finds a recorded way locked and leaves ways to a later
+  visit, every request of that set accepted after the visit reaches its tag
+  decision only after the walk has left the set. A request accepted shortly
+  before the visit may be held as well, and a failed fill's invalidate is
+  never held.
+- A visit that waits for a write-back slot, an outstanding-write entry or a
+  walk entry takes them ahead of requests. While it waits, no request that
+  needs a slot or an outstanding-write entry reaches its decision.
 
 When a walk ends, every line in scope that was valid when the command was
 written, and was not allocated, written or evicted by a request while the
 walk ran, has been handled. For a line that requests used during the walk,
 whether it was handled is free.
+
+8.4 Walk duration
+-----------------
+
+A walk ends within a bounded time whatever the traffic. The bound below is
+given for a CLEAN walk of the whole slice that starts with no dirty line,
+while the masters write full lines to one set at the full rate of the
+upstream port and the memory accepts one W beat every P cycles and returns
+each B within L cycles of the last W beat. The walk ends, counted from the
+access phase of the ``MAINT_CMD`` write to the cycle in which
+``MAINT_STATUS.DONE`` is set, within T cycles, where::
+
+    T = (SETS + WAYS + TRK_DEPTH) x (8 + 2P + L) + (TRK_DEPTH + OWT_DEPTH) x 2P + L
+
+A visit takes at most 8 + 2P + L cycles, of which 2P + L is the wait
+for a write-back slot and an outstanding-write entry to come back. The walk
+makes one visit for each set, one for each dirty way of the written set and
+at most one for each request of that set that was live when the walk first
+found a way of it locked. The second term covers the write-backs of those
+requests and the B of the last walk write-back. The values for P = 2 and
+L = 20 are given below.
+
+=========  ======
+Build      T
+=========  ======
+default    68,436
+min        8,980
+mid        68,180
+max        136,276
+=========  ======
 
 9 Syndrome log and interrupt
 ============================

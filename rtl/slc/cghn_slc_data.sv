@@ -49,12 +49,13 @@ module cghn_slc_data
   localparam int unsigned PUSH_WRITE = 2;
   localparam int unsigned PUSH_FILL = 3;
 
-  // Room thresholds, counted after this cycle's result pushes. The tag
-  // pipeline may still send the ops in s1 and s2 and the op it issues now,
-  // two entries each, and one fill may enter alongside. A fill alone needs
-  // its own entry above what s1 and s2 may still bring.
+  // Room thresholds, counted after this cycle's result pushes. The tag room
+  // is registered, with this cycle's fill counted, to keep the result decode
+  // out of the issue path. It covers the ops in s1, s2 and s3 when it is
+  // used and the op issued with it, two entries each, and one fill. A fill
+  // alone needs its own entry above what s1 and s2 may still bring.
   localparam int unsigned OP_ENTRIES = 2;
-  localparam int unsigned ROOM_MIN = 3 * OP_ENTRIES + 1;
+  localparam int unsigned ROOM_MIN = 4 * OP_ENTRIES + 1;
   localparam int unsigned FILL_ROOM_MIN = 2 * OP_ENTRIES + 1;
 
   typedef logic [QUEUE_COUNT_W-1:0] queue_count_t;
@@ -198,8 +199,16 @@ module cghn_slc_data
 
     // Room
     assign queue_used[b] = queue_count[b] + res_pushes[b];
-    assign dat_tag_bank_room[b] = queue_used[b] <= queue_count_t'(QUEUE_DEPTH - ROOM_MIN);
     assign fill_room[b] = queue_used[b] <= queue_count_t'(QUEUE_DEPTH - FILL_ROOM_MIN);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dat_tag_bank_room[b] <= 1'b0;
+      end else begin
+        dat_tag_bank_room[b] <= queue_used[b] + queue_count_t'(bank_push_valid[b][PUSH_FILL])
+            <= queue_count_t'(QUEUE_DEPTH - ROOM_MIN);
+      end
+    end
 
     cghn_slc_data_queue #(
         .DEPTH (QUEUE_DEPTH),

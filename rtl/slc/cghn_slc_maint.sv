@@ -11,14 +11,17 @@ module cghn_slc_maint
     output logic                   mnt_tag_op_valid,
     output tag_op_t                mnt_tag_op,
     input  logic                   tag_mnt_op_ready,
+    output logic                   mnt_tag_op_pending,
     input  logic       [BANKS-1:0] tag_bank_free,
     input  logic                   tag_res_valid_s3,
     // The walk reads only the kind, set and walk fields of a result
     /* verilator lint_off UNUSEDSIGNAL */
     input  tag_res_t               tag_res_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   mem_tag_wb_free_valid,
-    input  wb_t                    mem_tag_wb_free_slot,
+    input  logic                   mem_mnt_walk_bdone,
+    // Tracker
+    output logic                   mnt_trk_hold_valid,
+    output set_t                   mnt_trk_hold_set,
     // Registers
     input  logic                   reg_mnt_cmd_valid,
     input  walk_kind_e             reg_mnt_cmd_kind,
@@ -31,6 +34,7 @@ module cghn_slc_maint
 );
 
   localparam set_t LAST_SET = set_t'(SETS - 1);
+  localparam int unsigned WRITES_W = $clog2(OWT_DEPTH + 1);
 
   typedef enum logic [2:0] {
     MNT_INIT      = 3'd0,
@@ -61,10 +65,11 @@ module cghn_slc_maint
   logic                      init_last_res;
   logic                      walk_res;
   logic                      walk_wb_res;
-  logic       [WB_DEPTH-1:0] walk_slots_q;
-  logic       [WB_DEPTH-1:0] walk_slots_set;
-  logic       [WB_DEPTH-1:0] walk_slots_clear;
+  logic       [WRITES_W-1:0] walk_writes_q;
   logic                      drain_done;
+  logic                      hold_q;
+  logic                      hold_start;
+  logic                      hold_end;
   logic                      init_done_q;
 
   // ==========================================================================
@@ -76,6 +81,7 @@ module cghn_slc_maint
   assign op_bank = set_bank(set_q);
   assign op_wanted = (state_q == MNT_INIT) || (state_q == MNT_ISSUE);
   assign mnt_tag_op_valid = op_wanted && tag_bank_free[op_bank];
+  assign mnt_tag_op_pending = state_q == MNT_ISSUE;
   assign op_fire = mnt_tag_op_valid && tag_mnt_op_ready;
 
   always_comb begin
@@ -98,21 +104,41 @@ module cghn_slc_maint
   assign walk_res = tag_res_valid_s3 && (tag_res_s3.kind == OP_WALK);
   assign walk_wb_res = walk_res && tag_res_s3.victim_wb;
 
-  // The walk ends once the data of every write-back it started has left on
-  // W. A B cannot be told apart from the B of a request write, so the slot
-  // free is the last event that names the walk's own write-backs.
-  assign walk_slots_set = walk_wb_res ? (WB_DEPTH'(1) << tag_res_s3.wb_slot) : '0;
-  assign walk_slots_clear = mem_tag_wb_free_valid ? (WB_DEPTH'(1) << mem_tag_wb_free_slot) : '0;
-
+  // Walk write-backs that have no B yet. Each takes an outstanding-write
+  // entry, so the count stays within the table.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_slots_q <= '0;
-    end else if (walk_wb_res || mem_tag_wb_free_valid) begin
-      walk_slots_q <= (walk_slots_q & ~walk_slots_clear) | walk_slots_set;
+      walk_writes_q <= '0;
+    end else if (walk_wb_res != mem_mnt_walk_bdone) begin
+      walk_writes_q <= walk_wb_res ? walk_writes_q + 1'b1 : walk_writes_q - 1'b1;
     end
   end
 
-  assign drain_done = (state_q == MNT_DRAIN) && (walk_slots_q == '0);
+  assign drain_done = (state_q == MNT_DRAIN) && (walk_writes_q == '0);
+
+  // ==========================================================================
+  // Request hold
+  // ==========================================================================
+
+  // Once a visit finds a recorded way locked, requests of the set accepted
+  // from then on wait at the tracker until the walk leaves the set. The live
+  // requests that hold or may take a lock are then a fixed group, each of
+  // which retires without the walk, so the set is left after a bounded number
+  // of visits. Holding only requests accepted later keeps an older request of
+  // the same ID, which a lock holder may wait on, free to go.
+  assign hold_start = walk_res && tag_res_s3.walk_locked && (tag_res_s3.walk_remain != '0);
+  assign hold_end   = walk_res && (tag_res_s3.walk_remain == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else if (hold_start || hold_end) begin
+      hold_q <= hold_start;
+    end
+  end
+
+  assign mnt_trk_hold_valid = hold_q;
+  assign mnt_trk_hold_set = set_q;
 
   // ==========================================================================
   // Walk state

@@ -30,6 +30,7 @@ module cghn_slc_mem
     output logic                      mem_tag_wb_free_valid,
     output wb_t                       mem_tag_wb_free_slot,
     output logic                      mem_tag_owt_free,
+    output logic                      mem_mnt_walk_bdone,
     output logic                      mem_reg_log_valid,
     output log_entry_t                mem_reg_log_entry,
     output logic                      slc_mem_arvalid,
@@ -102,6 +103,7 @@ module cghn_slc_mem
       .mem_trk_bdone_entry(mem_trk_bdone_entry),
       .mem_trk_bdone_resp (mem_trk_bdone_resp),
       .mem_tag_owt_free   (mem_tag_owt_free),
+      .mem_mnt_walk_bdone (mem_mnt_walk_bdone),
       .mem_reg_log_valid  (mem_reg_log_valid),
       .mem_reg_log_entry  (mem_reg_log_entry)
   );

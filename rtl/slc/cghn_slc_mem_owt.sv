@@ -35,6 +35,7 @@ module cghn_slc_mem_owt
     output trk_t                       mem_trk_bdone_entry,
     output resp_t                      mem_trk_bdone_resp,
     output logic                       mem_tag_owt_free,
+    output logic                       mem_mnt_walk_bdone,
     output logic                       mem_reg_log_valid,
     output log_entry_t                 mem_reg_log_entry
 );
@@ -46,6 +47,7 @@ module cghn_slc_mem_owt
   owt_vec_t sent_q;
   owt_vec_t ready_q;
   owt_vec_t to_slot_q;
+  owt_vec_t walk_q;
   owt_vec_t wait_q        [OWT_DEPTH];
   tag_t     tag_q         [OWT_DEPTH];
   set_t     set_q         [OWT_DEPTH];
@@ -152,6 +154,7 @@ module cghn_slc_mem_owt
     always_ff @(posedge clk) begin
       if (alloc_vec[i]) begin
         to_slot_q[i] <= alloc_to_slot;
+        walk_q[i]    <= tag_res_s3.kind == OP_WALK;
         tag_q[i]     <= alloc_tag;
         set_q[i]     <= tag_res_s3.set;
         index_q[i]   <= alloc_index;
@@ -201,6 +204,7 @@ module cghn_slc_mem_owt
 
   assign table_free          = b_valid_q ? owt_vec_t'(1) << b_id_q : '0;
   assign mem_tag_owt_free    = b_valid_q;
+  assign mem_mnt_walk_bdone  = b_valid_q && walk_q[b_id_q];
 
   assign mem_trk_bdone_valid = b_valid_q && !to_slot_q[b_id_q];
   assign mem_trk_bdone_entry = index_q[b_id_q];

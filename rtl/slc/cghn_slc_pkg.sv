@@ -207,6 +207,7 @@ package cghn_slc_pkg;
     wb_t        wb_slot;
     walk_kind_e walk;
     way_vec_t   walk_remain;
+    logic       walk_locked;
   } tag_res_t;
 
   // ==========================================================================

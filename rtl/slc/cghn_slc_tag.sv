@@ -13,6 +13,7 @@ module cghn_slc_tag
     input  logic                      mnt_tag_op_valid,
     input  tag_op_t                   mnt_tag_op,
     output logic                      tag_mnt_op_ready,
+    input  logic                      mnt_tag_op_pending,
     input  logic     [     BANKS-1:0] dat_tag_bank_room,
     output logic     [     BANKS-1:0] tag_bank_free,
     output logic                      tag_trk_lock_valid,
@@ -92,6 +93,7 @@ module cghn_slc_tag
   credit_vec_t             mnt_need_s0;
   logic                    trk_fits_s0;
   logic                    mnt_fits_s0;
+  logic                    mnt_credit_wait_s0;
   logic        [      1:0] issue_gnt_s0;
   logic                    issue_from_mnt_s0;
   logic                    issue_valid_s0;
@@ -104,9 +106,12 @@ module cghn_slc_tag
 
   assign trk_need_s0 = op_credits(trk_tag_op);
   assign mnt_need_s0 = op_credits(mnt_tag_op);
+  // A walk op that waits for credits takes them ahead of request ops, which
+  // could otherwise take every credit that comes back under a write flood.
+  assign mnt_credit_wait_s0 = mnt_tag_op_pending && (mnt_need_s0 & ~credit_ok_s0) != '0;
   assign trk_fits_s0 = trk_tag_op_valid && tag_bank_free[set_bank(
       trk_tag_op.set
-  )] && (trk_need_s0 & ~credit_ok_s0) == '0;
+  )] && (trk_need_s0 & ~credit_ok_s0) == '0 && !(mnt_credit_wait_s0 && trk_need_s0 != '0);
   assign mnt_fits_s0 = mnt_tag_op_valid && tag_bank_free[set_bank(
       mnt_tag_op.set
   )] && (mnt_need_s0 & ~credit_ok_s0) == '0;

@@ -282,6 +282,7 @@ module cghn_slc_tag_decide
       decide_res_s2.victim_wb   = walk_wb;
       decide_res_s2.victim_tag  = walk_wb ? walk_wb_tag : '0;
       decide_res_s2.walk_remain = walk_recorded & ~walk_done;
+      decide_res_s2.walk_locked = (walk_recorded & decide_locked_s2) != '0;
     end
   end
 

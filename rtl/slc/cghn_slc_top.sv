@@ -131,6 +131,10 @@ module cghn_slc_top
   logic                        mem_tag_wb_free_valid;
   wb_t                         mem_tag_wb_free_slot;
   logic                        mem_tag_owt_free;
+  logic                        mem_mnt_walk_bdone;
+  logic                        mnt_tag_op_pending;
+  logic                        mnt_trk_hold_valid;
+  set_t                        mnt_trk_hold_set;
   logic                        mnt_tag_op_valid;
   tag_op_t                     mnt_tag_op;
   logic                        tag_mnt_op_ready;
@@ -298,6 +302,8 @@ module cghn_slc_top
       .tag_res_valid_s3        (tag_res_valid_s3),
       .tag_res_s3              (tag_res_s3),
       .trk_tag_walk_free       (trk_tag_walk_free),
+      .mnt_trk_hold_valid      (mnt_trk_hold_valid),
+      .mnt_trk_hold_set        (mnt_trk_hold_set),
       .trk_dat_fill_valid      (trk_dat_fill_valid),
       .trk_dat_fill_entry      (trk_dat_fill_entry),
       .trk_dat_fill_set        (trk_dat_fill_set),
@@ -335,6 +341,7 @@ module cghn_slc_top
       .mnt_tag_op_valid     (mnt_tag_op_valid),
       .mnt_tag_op           (mnt_tag_op),
       .tag_mnt_op_ready     (tag_mnt_op_ready),
+      .mnt_tag_op_pending   (mnt_tag_op_pending),
       .tag_bank_free        (tag_bank_free),
       .dat_tag_bank_room    (dat_tag_bank_room),
       .tag_trk_lock_set     (tag_trk_lock_set),
@@ -471,6 +478,7 @@ module cghn_slc_top
       .mem_tag_wb_free_valid(mem_tag_wb_free_valid),
       .mem_tag_wb_free_slot (mem_tag_wb_free_slot),
       .mem_tag_owt_free     (mem_tag_owt_free),
+      .mem_mnt_walk_bdone   (mem_mnt_walk_bdone),
       .mem_reg_log_valid    (mem_reg_log_valid),
       .mem_reg_log_entry    (mem_reg_log_entry)
   );
@@ -501,24 +509,26 @@ module cghn_slc_top
   );
 
   cghn_slc_maint u_maint (
-      .clk                  (clk),
-      .rst_n                (sync_rst_n),
-      .mnt_tag_op_valid     (mnt_tag_op_valid),
-      .mnt_tag_op           (mnt_tag_op),
-      .tag_mnt_op_ready     (tag_mnt_op_ready),
-      .tag_bank_free        (tag_bank_free),
-      .tag_res_valid_s3     (tag_res_valid_s3),
-      .tag_res_s3           (tag_res_s3),
-      .mem_tag_wb_free_valid(mem_tag_wb_free_valid),
-      .mem_tag_wb_free_slot (mem_tag_wb_free_slot),
-      .reg_mnt_cmd_valid    (reg_mnt_cmd_valid),
-      .reg_mnt_cmd_kind     (reg_mnt_cmd_kind),
-      .reg_mnt_cmd_all      (reg_mnt_cmd_all),
-      .reg_mnt_cmd_part     (reg_mnt_cmd_part),
-      .mnt_reg_busy         (mnt_reg_busy),
-      .mnt_reg_done         (mnt_reg_done),
-      .mnt_reg_init_done    (mnt_reg_init_done),
-      .mnt_ing_init_done    (mnt_ing_init_done)
+      .clk               (clk),
+      .rst_n             (sync_rst_n),
+      .mnt_tag_op_valid  (mnt_tag_op_valid),
+      .mnt_tag_op        (mnt_tag_op),
+      .tag_mnt_op_ready  (tag_mnt_op_ready),
+      .tag_bank_free     (tag_bank_free),
+      .tag_res_valid_s3  (tag_res_valid_s3),
+      .tag_res_s3        (tag_res_s3),
+      .mnt_tag_op_pending(mnt_tag_op_pending),
+      .mem_mnt_walk_bdone(mem_mnt_walk_bdone),
+      .mnt_trk_hold_valid(mnt_trk_hold_valid),
+      .mnt_trk_hold_set  (mnt_trk_hold_set),
+      .reg_mnt_cmd_valid (reg_mnt_cmd_valid),
+      .reg_mnt_cmd_kind  (reg_mnt_cmd_kind),
+      .reg_mnt_cmd_all   (reg_mnt_cmd_all),
+      .reg_mnt_cmd_part  (reg_mnt_cmd_part),
+      .mnt_reg_busy      (mnt_reg_busy),
+      .mnt_reg_done      (mnt_reg_done),
+      .mnt_reg_init_done (mnt_reg_init_done),
+      .mnt_ing_init_done (mnt_ing_init_done)
   );
 
   cghn_slc_regs u_regs (

@@ -29,6 +29,9 @@ module cghn_slc_tracker
     input  tag_res_t               tag_res_s3,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                   trk_tag_walk_free,
+    // Maintenance walk
+    input  logic                   mnt_trk_hold_valid,
+    input  set_t                   mnt_trk_hold_set,
     // Data array
     output logic                   trk_dat_fill_valid,
     output trk_t                   trk_dat_fill_entry,
@@ -211,6 +214,12 @@ module cghn_slc_tracker
   trk_vec_t op_take;
   trk_vec_t fill_take;
   trk_vec_t log_take;
+  logic     admit_walk_hold;
+
+  // A request of a set that a walk holds waits until the walk leaves it.
+  assign admit_walk_hold = mnt_trk_hold_valid && (ing_trk_adm_req.err == AXI_OKAY) && (addr_set(
+      ing_trk_adm_req.addr
+  ) == mnt_trk_hold_set);
 
   for (genvar i = 0; i < TRK_DEPTH; i++) begin : g_entry
     cghn_slc_trk_entry #(
@@ -224,6 +233,8 @@ module cghn_slc_tracker
         .admit_line_pred    (admit_line_pred),
         .admit_id_wait      (admit_id_wait),
         .admit_id_pred      (admit_id_pred),
+        .admit_walk_hold    (admit_walk_hold),
+        .walk_hold_valid    (mnt_trk_hold_valid),
         .line_link          (line_link[i]),
         .id_link            (id_link[i]),
         .retire_valid       (retire_valid),

@@ -16,6 +16,8 @@ module cghn_slc_trk_entry
     input  trk_t                   admit_line_pred,
     input  logic                   admit_id_wait,
     input  trk_t                   admit_id_pred,
+    input  logic                   admit_walk_hold,
+    input  logic                   walk_hold_valid,
     input  logic                   line_link,
     input  logic                   id_link,
     input  logic                   retire_valid,
@@ -112,6 +114,7 @@ module cghn_slc_trk_entry
     logic              fail_wait;
     logic              fail_issued;
     logic              log_pend;
+    logic              walk_hold;
   } entry_t;
 
   entry_t entry_q;
@@ -158,6 +161,7 @@ module cghn_slc_trk_entry
       entry_d.id_tail    = 1'b1;
       entry_d.id_wait    = admit_id_wait;
       entry_d.id_pred    = admit_id_pred;
+      entry_d.walk_hold  = admit_walk_hold;
       // A refused read has its error response at once.
       entry_d.rsp_ready  = !admit_req.write && (admit_req.err != AXI_OKAY);
     end
@@ -174,6 +178,9 @@ module cghn_slc_trk_entry
     end
     if (id_wake) begin
       entry_d.id_wait = 1'b0;
+    end
+    if (!walk_hold_valid) begin
+      entry_d.walk_hold = 1'b0;
     end
 
     // Write data complete. The last beat may be taken in the admission
@@ -264,7 +271,7 @@ module cghn_slc_trk_entry
   // ==========================================================================
 
   assign request_ready = !entry_q.refused && !entry_q.issued && !entry_q.line_wait
-      && (!entry_q.write || entry_q.wdone);
+      && !entry_q.walk_hold && (!entry_q.write || entry_q.wdone);
   assign op_want = entry_q.live && (request_ready || entry_q.fail_pend) && tag_bank_free[set_bank(
       addr_set(entry_addr)
   )];

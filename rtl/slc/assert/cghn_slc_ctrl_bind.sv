@@ -24,18 +24,19 @@ bind cghn_slc_regs cghn_slc_regs_chk u_cghn_slc_regs_chk (
 );
 
 bind cghn_slc_maint cghn_slc_maint_chk u_cghn_slc_maint_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .mnt_tag_op_valid (mnt_tag_op_valid),
-    .mnt_tag_op       (mnt_tag_op),
-    .tag_mnt_op_ready (tag_mnt_op_ready),
-    .tag_bank_free    (tag_bank_free),
-    .tag_res_valid_s3 (tag_res_valid_s3),
-    .tag_res_s3       (tag_res_s3),
-    .reg_mnt_cmd_valid(reg_mnt_cmd_valid),
-    .reg_mnt_cmd_kind (reg_mnt_cmd_kind),
-    .mnt_reg_busy     (mnt_reg_busy),
-    .mnt_reg_done     (mnt_reg_done),
-    .mnt_reg_init_done(mnt_reg_init_done),
-    .mnt_ing_init_done(mnt_ing_init_done)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .mnt_tag_op_valid  (mnt_tag_op_valid),
+    .mnt_tag_op        (mnt_tag_op),
+    .tag_mnt_op_ready  (tag_mnt_op_ready),
+    .mem_mnt_walk_bdone(mem_mnt_walk_bdone),
+    .tag_bank_free     (tag_bank_free),
+    .tag_res_valid_s3  (tag_res_valid_s3),
+    .tag_res_s3        (tag_res_s3),
+    .reg_mnt_cmd_valid (reg_mnt_cmd_valid),
+    .reg_mnt_cmd_kind  (reg_mnt_cmd_kind),
+    .mnt_reg_busy      (mnt_reg_busy),
+    .mnt_reg_done      (mnt_reg_done),
+    .mnt_reg_init_done (mnt_reg_init_done),
+    .mnt_ing_init_done (mnt_ing_init_done)
 );

@@ -13,6 +13,7 @@ module cghn_slc_maint_chk
     input tag_op_t                mnt_tag_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                   tag_mnt_op_ready,
+    input logic                   mem_mnt_walk_bdone,
     input logic       [BANKS-1:0] tag_bank_free,
     input logic                   tag_res_valid_s3,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -31,15 +32,16 @@ module cghn_slc_maint_chk
 
   localparam int unsigned COUNT_W = $clog2(SETS + 1);
 
-  logic               op_fire;
-  logic               init_fire;
-  logic               walk_fire;
-  logic               walk_res;
-  logic               walk_start;
-  logic [COUNT_W-1:0] init_count_q;
-  logic [COUNT_W-1:0] first_count_q;
-  logic               walk_open_q;
-  logic               walk_flight_q;
+  logic                      op_fire;
+  logic                      init_fire;
+  logic                      walk_fire;
+  logic                      walk_res;
+  logic                      walk_start;
+  logic        [COUNT_W-1:0] init_count_q;
+  logic        [COUNT_W-1:0] first_count_q;
+  logic                      walk_open_q;
+  logic                      walk_flight_q;
+  int unsigned               walk_writes_q;
 
   assign op_fire    = mnt_tag_op_valid && tag_mnt_op_ready;
   assign init_fire  = op_fire && (mnt_tag_op.kind == OP_INIT);
@@ -82,6 +84,16 @@ module cghn_slc_maint_chk
       walk_flight_q <= 1'b0;
     end else if (walk_fire || walk_res) begin
       walk_flight_q <= walk_fire;
+    end
+  end
+
+  // Walk write-backs without their B
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_writes_q <= 0;
+    end else begin
+      walk_writes_q <= walk_writes_q + ((walk_res && tag_res_s3.victim_wb) ? 1 : 0)
+          - (mem_mnt_walk_bdone ? 1 : 0);
     end
   end
 
@@ -141,6 +153,12 @@ module cghn_slc_maint_chk
     mnt_reg_done |-> walk_open_q && !walk_flight_q && (int'(first_count_q) == SETS)
         && !mnt_reg_busy)
   else $error("cghn_slc_maint: walk done early");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_reg_done |-> walk_writes_q == 0)
+  else $error("cghn_slc_maint: walk done before the B of every walk write-back");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mem_mnt_walk_bdone |-> walk_writes_q != 0)
+  else $error("cghn_slc_maint: walk write-back B without a write-back");
 
   assert property (@(posedge clk) disable iff (!rst_n) mnt_reg_busy |-> mnt_reg_init_done)
   else $error("cghn_slc_maint: walk during the init walk");

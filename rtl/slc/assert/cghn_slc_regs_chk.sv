@@ -49,7 +49,10 @@ module cghn_slc_regs_chk
   // APB
   // ==========================================================================
 
-  assert property (@(posedge clk) !rst_n |-> !slc_apb_pready)
+  // Checked from the second edge of a reset. A two-state simulator may start
+  // with the synchronized reset already low, and its flops then clear only at
+  // the first edge, where silicon clears them at once.
+  assert property (@(posedge clk) !rst_n |=> rst_n || !slc_apb_pready)
   else $error("cghn_slc_regs: ready in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> slc_apb_pready)

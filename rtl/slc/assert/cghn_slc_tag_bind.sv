@@ -11,6 +11,7 @@ bind cghn_slc_tag cghn_slc_tag_chk u_cghn_slc_tag_chk (
     .mnt_tag_op_valid  (mnt_tag_op_valid),
     .mnt_tag_op        (mnt_tag_op),
     .tag_mnt_op_ready  (tag_mnt_op_ready),
+    .mnt_tag_op_pending(mnt_tag_op_pending),
     .tag_bank_free     (tag_bank_free),
     .tag_res_valid_s3  (tag_res_valid_s3),
     .reg_tag_part_limit(reg_tag_part_limit),

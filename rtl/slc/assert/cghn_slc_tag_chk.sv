@@ -15,6 +15,7 @@ module cghn_slc_tag_chk
     input logic                                  mnt_tag_op_valid,
     input tag_op_t                               mnt_tag_op,
     input logic                                  tag_mnt_op_ready,
+    input logic                                  mnt_tag_op_pending,
     input logic     [                 BANKS-1:0] tag_bank_free,
     input logic                                  tag_res_valid_s3,
     input occ_t                                  reg_tag_part_limit[PARTITIONS],
@@ -54,6 +55,8 @@ module cghn_slc_tag_chk
   logic                       mnt_take;
   logic                       trk_fits;
   logic                       mnt_fits;
+  logic                       trk_needs;
+  logic                       mnt_waits;
   wb_count_t                  free_slot_count;
   way_vec_t                   changed_s2;
   logic                       twice_s3;
@@ -97,6 +100,12 @@ module cghn_slc_tag_chk
   assign mnt_fits = op_fits(
       mnt_tag_op, tag_bank_free, credit_wb_count, credit_owt_count, credit_walk_count
   );
+
+  // A walk op waiting for credits keeps request ops that need any from them
+  assign trk_needs = trk_tag_op.kind inside {OP_READ, OP_WRITE_FULL, OP_WRITE_PART};
+  assign mnt_waits = mnt_tag_op_pending && !op_fits(
+      mnt_tag_op, '1, credit_wb_count, credit_owt_count, credit_walk_count
+  );
   assign twice_s3 = set_holds_twice(new_set_s3);
 
   always_comb begin
@@ -134,12 +143,15 @@ module cghn_slc_tag_chk
   assert property (@(posedge clk) disable iff (!rst_n) trk_take |-> trk_fits)
   else $error("cghn_slc_tag: tracker op taken without its bank or credits");
 
+  assert property (@(posedge clk) disable iff (!rst_n) trk_take && trk_needs |-> !mnt_waits)
+  else $error("cghn_slc_tag: request op took credits ahead of a waiting walk op");
+
   assert property (@(posedge clk) disable iff (!rst_n) mnt_take |-> mnt_fits)
   else $error("cghn_slc_tag: maintenance op taken without its bank or credits");
 
   // Alternation when both fit
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_tag_op_valid && trk_fits |-> tag_trk_op_ready || mnt_take)
+      trk_tag_op_valid && trk_fits && !(trk_needs && mnt_waits) |-> tag_trk_op_ready || mnt_take)
   else $error("cghn_slc_tag: fitting tracker op left idle");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,6 +19,10 @@ module cghn_slc_tracker_chk
     input logic                        tag_res_valid_s3,
     input op_kind_e                    tag_res_kind,
     input ent_t                        tag_res_entry,
+    input set_t                        tag_res_set,
+    input way_t                        tag_res_way,
+    input logic                        tag_res_alloc,
+    input logic                        tag_res_victim_wb,
     input logic                        trk_tag_walk_free,
     input logic                        trk_dat_fill_valid,
     input trk_t                        trk_dat_fill_entry,
@@ -77,6 +81,8 @@ module cghn_slc_tracker_chk
   trk_vec_t line_pred_bad;
   trk_vec_t id_pred_bad;
   logic     lock_twice;
+  logic     res_takes_way;
+  logic     res_way_held;
   logic     holder_lock   [HOLDERS];
   set_t     holder_set    [HOLDERS];
   way_t     holder_way    [HOLDERS];
@@ -126,13 +132,28 @@ module cghn_slc_tracker_chk
       holder_set[TRK_DEPTH+w]  = walk_set[w];
       holder_way[TRK_DEPTH+w]  = walk_way[w];
     end
+    // A way may have one request holder and one walk holder at once, because
+    // a hit on a way that a walk write-back holds is served as usual.
     lock_twice = 1'b0;
     for (int i = 0; i < HOLDERS; i++) begin
       for (int j = i + 1; j < HOLDERS; j++) begin
         if (holder_lock[i] && holder_lock[j] && (holder_set[i] == holder_set[j])
-            && (holder_way[i] == holder_way[j])) begin
+            && (holder_way[i] == holder_way[j]) && ((i < TRK_DEPTH) == (j < TRK_DEPTH))) begin
           lock_twice = 1'b1;
         end
+      end
+    end
+  end
+
+  // Victim and walk write-back against the locks in force
+  assign res_takes_way = tag_res_valid_s3 && (tag_res_alloc
+      || (tag_res_kind == OP_WALK && tag_res_victim_wb));
+
+  always_comb begin
+    res_way_held = 1'b0;
+    for (int i = 0; i < HOLDERS; i++) begin
+      if (holder_lock[i] && (holder_set[i] == tag_res_set) && (holder_way[i] == tag_res_way)) begin
+        res_way_held = 1'b1;
       end
     end
   end
@@ -230,7 +251,11 @@ module cghn_slc_tracker_chk
   else $error("cghn_slc_tracker: ID waiter behind an entry that is gone or done");
 
   assert property (@(posedge clk) disable iff (!rst_n) !lock_twice)
-  else $error("cghn_slc_tracker: one way locked twice on a set");
+  else $error("cghn_slc_tracker: one way locked twice by requests or by walks");
+
+  // Every older result has set its lock by the time this one is in s3.
+  assert property (@(posedge clk) disable iff (!rst_n) res_takes_way |-> !res_way_held)
+  else $error("cghn_slc_tracker: victim or walk write-back of a locked way");
 
   // ==========================================================================
   // Unit events

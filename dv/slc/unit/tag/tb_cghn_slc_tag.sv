@@ -77,6 +77,7 @@ module tb_cghn_slc_tag;
   logic                      mnt_tag_op_valid;
   tag_op_t                   mnt_tag_op;
   logic                      tag_mnt_op_ready;
+  logic                      mnt_tag_op_pending;
   logic     [     BANKS-1:0] dat_tag_bank_room;
   logic     [     BANKS-1:0] tag_bank_free;
   logic                      tag_trk_lock_valid;
@@ -109,6 +110,7 @@ module tb_cghn_slc_tag;
       .mnt_tag_op_valid     (mnt_tag_op_valid),
       .mnt_tag_op           (mnt_tag_op),
       .tag_mnt_op_ready     (tag_mnt_op_ready),
+      .mnt_tag_op_pending   (mnt_tag_op_pending),
       .dat_tag_bank_room    (dat_tag_bank_room),
       .tag_bank_free        (tag_bank_free),
       .tag_trk_lock_valid   (tag_trk_lock_valid),
@@ -140,25 +142,25 @@ module tb_cghn_slc_tag;
   // Model state
   // ==========================================================================
 
-  tag_set_t                  model_set         [      SETS];
-  occ_t                      model_occ         [PARTITIONS];
-  cnt_t                      model_hits        [PARTITIONS];
-  cnt_t                      model_misses      [PARTITIONS];
+  tag_set_t                  model_set          [      SETS];
+  occ_t                      model_occ          [PARTITIONS];
+  cnt_t                      model_hits         [PARTITIONS];
+  cnt_t                      model_misses       [PARTITIONS];
   int                        model_wb_count;
   int                        model_owt_count;
   int                        model_walk_count;
   logic       [WB_DEPTH-1:0] model_free_slots;
   logic                      prefer_mnt;
 
-  op_rec_t                   pipe              [         $];
-  expect_t                   expect_q          [         $];
-  hold_rec_t                 holds             [         $];
-  lock_t                     locks             [         $];
-  slot_free_t                slot_frees        [         $];
-  longint                    owt_frees         [         $];
-  tag_op_t                   fill_fail_q       [         $];
+  op_rec_t                   pipe               [         $];
+  expect_t                   expect_q           [         $];
+  hold_rec_t                 holds              [         $];
+  lock_t                     locks              [         $];
+  slot_free_t                slot_frees         [         $];
+  longint                    owt_frees          [         $];
+  tag_op_t                   fill_fail_q        [         $];
 
-  set_t                      set_pool          [  SET_POOL];
+  set_t                      set_pool           [  SET_POOL];
   longint                    cycle;
   int                        errors;
   logic                      init_done;
@@ -177,6 +179,8 @@ module tb_cghn_slc_tag;
   int                        seen_bypass;
   int                        seen_walk_wb;
   int                        seen_walk_remain;
+  int                        seen_walk_locked;
+  int                        seen_walk_priority;
   int                        seen_fill_fail;
   int                        seen_credit_stall;
 
@@ -203,7 +207,7 @@ module tb_cghn_slc_tag;
 
   function automatic string res_text(tag_res_t res);
     return $sformatf(
-        "kind %0d entry %0d set %0d tag %0h hit %b alloc %b way %0d rd %b mg %b wr %b mr %b mw %b vwb %b vtag %0h slot %0d walk %0d remain %b",
+        "kind %0d entry %0d set %0d tag %0h hit %b alloc %b way %0d rd %b mg %b wr %b mr %b mw %b vwb %b vtag %0h slot %0d walk %0d remain %b locked %b",
         res.kind,
         res.entry,
         res.set,
@@ -220,7 +224,8 @@ module tb_cghn_slc_tag;
         res.victim_tag,
         res.wb_slot,
         res.walk,
-        res.walk_remain
+        res.walk_remain,
+        res.walk_locked
     );
   endfunction
 
@@ -497,7 +502,9 @@ module tb_cghn_slc_tag;
           hold[first_dirty] = 1'b1;
         end
         res.walk_remain = recorded & ~done;
+        res.walk_locked = (recorded & locked) != '0;
         if (res.walk_remain != '0) seen_walk_remain++;
+        if (res.walk_locked) seen_walk_locked++;
       end
       default: fail("unknown op kind");
     endcase
@@ -586,18 +593,22 @@ module tb_cghn_slc_tag;
     end
 
     // Maintenance ops: the init walk, then walk steps now and then
+    // A walk op stays pending while its bank is busy, as in the walk unit
+    mnt_tag_op_pending = 1'b0;
     if (!init_done) begin
       mnt_tag_op       = '0;
       mnt_tag_op.kind  = OP_INIT;
       mnt_tag_op.set   = set_t'(init_next);
       mnt_tag_op_valid = 1'b1;
     end else if (walk_pending) begin
-      mnt_tag_op_valid = !chance(2);
-      walk_pending     = mnt_tag_op_valid;
+      mnt_tag_op_valid   = !chance(2);
+      mnt_tag_op_pending = 1'b1;
+      walk_pending       = mnt_tag_op_valid;
     end else if (traffic && chance(6)) begin
-      mnt_tag_op       = random_walk();
-      mnt_tag_op_valid = 1'b1;
-      walk_pending     = 1'b1;
+      mnt_tag_op         = random_walk();
+      mnt_tag_op_valid   = 1'b1;
+      mnt_tag_op_pending = 1'b1;
+      walk_pending       = 1'b1;
     end else begin
       mnt_tag_op_valid = 1'b0;
     end
@@ -646,8 +657,17 @@ module tb_cghn_slc_tag;
     if (tag_bank_free !== bank_free) begin
       fail($sformatf("bank free %b, model %b", tag_bank_free, bank_free));
     end
-    trk_fits   = trk_tag_op_valid && op_fits(trk_tag_op, bank_free);
-    mnt_fits   = mnt_tag_op_valid && op_fits(mnt_tag_op, bank_free);
+    trk_fits = trk_tag_op_valid && op_fits(trk_tag_op, bank_free);
+    mnt_fits = mnt_tag_op_valid && op_fits(mnt_tag_op, bank_free);
+    // A walk op that waits for credits keeps request ops that need any out
+    if (trk_fits && op_needs(
+            trk_tag_op
+        ) != '0 && mnt_tag_op_pending && !op_fits(
+            mnt_tag_op, '1
+        )) begin
+      trk_fits = 1'b0;
+      seen_walk_priority++;
+    end
     expect_trk = trk_fits && !(mnt_fits && prefer_mnt);
     expect_mnt = mnt_fits && !(trk_fits && !prefer_mnt);
     if (tag_trk_op_ready !== expect_trk || tag_mnt_op_ready !== expect_mnt) begin
@@ -861,6 +881,7 @@ module tb_cghn_slc_tag;
     trk_tag_op_valid      = 1'b0;
     trk_tag_op            = '0;
     mnt_tag_op_valid      = 1'b0;
+    mnt_tag_op_pending    = 1'b0;
     mnt_tag_op            = '0;
     dat_tag_bank_room     = '1;
     trk_tag_lock_ways     = '0;
@@ -913,8 +934,11 @@ module tb_cghn_slc_tag;
              seen_victim_wb, seen_walk_wb, seen_walk_remain);
     $display("tb_cghn_slc_tag: failed fills %0d, bypasses %0d, credit stalls %0d", seen_fill_fail,
              seen_bypass, seen_credit_stall);
+    $display("tb_cghn_slc_tag: walk visits with a lock %0d, request ops behind a walk op %0d",
+             seen_walk_locked, seen_walk_priority);
     if (seen_hits == 0 || seen_allocs == 0 || seen_limit_allocs == 0 || seen_victim_wb == 0 ||
-        seen_walk_wb == 0 || seen_fill_fail == 0 || seen_bypass == 0) begin
+        seen_walk_wb == 0 || seen_fill_fail == 0 || seen_bypass == 0 || seen_walk_locked == 0 ||
+        seen_walk_priority == 0) begin
       fail("a case was never reached");
     end
 

@@ -36,6 +36,8 @@ module tb_cghn_slc_tracker;
   logic                   tag_res_valid_s3;
   tag_res_t               tag_res_s3;
   logic                   trk_tag_walk_free;
+  logic                   mnt_trk_hold_valid;
+  set_t                   mnt_trk_hold_set;
   logic                   trk_dat_fill_valid;
   trk_t                   trk_dat_fill_entry;
   set_t                   trk_dat_fill_set;
@@ -88,6 +90,8 @@ module tb_cghn_slc_tracker;
       .tag_res_valid_s3        (tag_res_valid_s3),
       .tag_res_s3              (tag_res_s3),
       .trk_tag_walk_free       (trk_tag_walk_free),
+      .mnt_trk_hold_valid      (mnt_trk_hold_valid),
+      .mnt_trk_hold_set        (mnt_trk_hold_set),
       .trk_dat_fill_valid      (trk_dat_fill_valid),
       .trk_dat_fill_entry      (trk_dat_fill_entry),
       .trk_dat_fill_set        (trk_dat_fill_set),
@@ -160,6 +164,7 @@ module tb_cghn_slc_tracker;
     logic       fail_issued;
     logic       fail_done;
     logic       retired;
+    logic       held;
   } txn_t;
 
   typedef struct {
@@ -203,6 +208,7 @@ module tb_cghn_slc_tracker;
   int         fill_fail_count;
   int         fill_count;
   int         chain_waits;
+  int         held_count;
   int         line_links;
   int         retire_races;
   int         id_races;
@@ -492,6 +498,7 @@ module tb_cghn_slc_tracker;
     end else begin
       if (txns[serial].issued || txns[serial].refused) fail("second or refused request op");
       if (txns[serial].write && !txns[serial].wdone) fail("write op before its data");
+      if (txns[serial].held) fail("request op of a set that a walk holds");
       if (txns[serial].write && (trk_tag_op.kind
           != (txns[serial].full ? OP_WRITE_FULL : OP_WRITE_PART))) begin
         fail("write op of the wrong kind");
@@ -649,11 +656,19 @@ module tb_cghn_slc_tracker;
     rsp_trk_bdone_valid      = 1'b0;
     adm_wdone_same           = 1'b0;
 
+    // Walk holds on one set of the pool, now and then
+    if (mnt_trk_hold_valid) begin
+      mnt_trk_hold_valid = !chance(3);
+    end else if (txn_count > 0 && chance(1)) begin
+      mnt_trk_hold_valid = 1'b1;
+      mnt_trk_hold_set   = set_t'(rand_range(0, pool_sets - 1));
+    end
+
     // Tag pipeline stages
-    stage_s3                 = stage_s2;
-    stage_s2                 = stage_s1;
-    stage_s1                 = fired;
-    fired                    = '0;
+    stage_s3 = stage_s2;
+    stage_s2 = stage_s1;
+    stage_s1 = fired;
+    fired    = '0;
     if (stage_s1.valid) begin
       tag_trk_lock_valid = 1'b1;
       tag_trk_lock_set   = stage_s1.op.set;
@@ -775,6 +790,11 @@ module tb_cghn_slc_tracker;
     check_retire();
     take_result();
 
+    // A hold that is off frees every request it held from the next cycle
+    if (!mnt_trk_hold_valid) begin
+      for (int t = oldest_live; t < txn_count; t++) txns[t].held = 1'b0;
+    end
+
     // Fill requests
     if (trk_dat_fill_valid && dat_trk_fill_ready) begin
       serial = entry_txn[trk_dat_fill_entry];
@@ -801,18 +821,21 @@ module tb_cghn_slc_tracker;
       end
       serial = txn_count;
       if (entry_txn[trk_ing_adm_entry] >= 0) fail("admission into a live entry");
-      txns[serial]                 = '{outcome: OUT_NONE, default: '0};
-      txns[serial].entry           = int'(trk_ing_adm_entry);
-      txns[serial].admit_cycle     = cycle;
-      txns[serial].write           = adm_next.write;
-      txns[serial].id              = adm_next.id;
-      txns[serial].set             = addr_set(adm_next.addr);
-      txns[serial].tag             = addr_tag(adm_next.addr);
-      txns[serial].addr            = adm_next.addr;
-      txns[serial].len             = adm_next.len;
-      txns[serial].user            = adm_next.user;
-      txns[serial].err             = adm_next.err;
-      txns[serial].refused         = adm_next.err != AXI_OKAY;
+      txns[serial] = '{outcome: OUT_NONE, default: '0};
+      txns[serial].entry = int'(trk_ing_adm_entry);
+      txns[serial].admit_cycle = cycle;
+      txns[serial].write = adm_next.write;
+      txns[serial].id = adm_next.id;
+      txns[serial].set = addr_set(adm_next.addr);
+      txns[serial].tag = addr_tag(adm_next.addr);
+      txns[serial].addr = adm_next.addr;
+      txns[serial].len = adm_next.len;
+      txns[serial].user = adm_next.user;
+      txns[serial].err = adm_next.err;
+      txns[serial].refused = adm_next.err != AXI_OKAY;
+      txns[serial].held            = mnt_trk_hold_valid && !txns[serial].refused
+          && (txns[serial].set == mnt_trk_hold_set);
+      if (txns[serial].held) held_count++;
       txns[serial].outcome         = OUT_NONE;
       entry_txn[trk_ing_adm_entry] = serial;
       txn_count++;
@@ -957,6 +980,8 @@ module tb_cghn_slc_tracker;
     rsp_trk_rdone_entry      = '0;
     rsp_trk_bdone_valid      = 1'b0;
     rsp_trk_bdone_entry      = '0;
+    mnt_trk_hold_valid       = 1'b0;
+    mnt_trk_hold_set         = '0;
 
     rst_n                    = 1'b0;
     repeat (3) @(negedge clk);
@@ -981,8 +1006,8 @@ module tb_cghn_slc_tracker;
     end
     if (log_expected.size() != 0) fail($sformatf("%0d log entries missing", log_expected.size()));
     if (lock_checks < LOCK_CHECKS_MIN) fail("too few lock checks");
-    if (fill_fail_count == 0 || fill_count == 0 || walk_count == 0) begin
-      fail("a failed fill, a fill or a walk write-back was never seen");
+    if (fill_fail_count == 0 || fill_count == 0 || walk_count == 0 || held_count == 0) begin
+      fail("a failed fill, a fill, a walk write-back or a walk hold was never seen");
     end
 
     $display("tb_cghn_slc_tracker: %0d requests in %0d cycles, %0d fills, %0d failed fills",
@@ -991,6 +1016,7 @@ module tb_cghn_slc_tracker;
              walk_count, lock_checks, chain_waits);
     $display("tb_cghn_slc_tracker: %0d line links, %0d beside a retirement, %0d beside a last beat",
              line_links, retire_races, id_races);
+    $display("tb_cghn_slc_tracker: %0d requests held by a walk", held_count);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_slc_tracker: %0d errors", errors);
     end
