@@ -56,6 +56,7 @@ module cghn_slc_axi_mem
   int unsigned ar_ready_pct    = 100;
   int unsigned aw_ready_pct    = 100;
   int unsigned w_ready_pct     = 100;
+  int unsigned w_ready_period  = 0;
   int unsigned r_valid_pct     = 100;
   int unsigned b_valid_pct     = 100;
   int unsigned rresp_error_pct = 0;
@@ -356,7 +357,7 @@ module cghn_slc_axi_mem
 
       mem_slc_arready <= roll(ar_ready_pct);
       mem_slc_awready <= roll(aw_ready_pct);
-      mem_slc_wready  <= roll(w_ready_pct);
+      mem_slc_wready  <= w_ready_period != 0 ? cycle % w_ready_period == 0 : roll(w_ready_pct);
     end
   end
 

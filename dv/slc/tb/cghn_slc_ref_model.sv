@@ -487,13 +487,27 @@ package cghn_slc_ref_pkg;
           if (!hist[line][i].forget && txns[hist[line][i].txn].done) first = i + 1;
         end
       end
-      if (first == 0 && equal_on(data, value, known)) return 1'b1;
+      if ((first == 0 || reallocated(line, 0)) && equal_on(data, value, known)) return 1'b1;
       if (!hist.exists(line)) return 1'b0;
       foreach (hist[line][i]) begin
         apply(hist[line][i], value, known);
-        if (i + 1 >= first && equal_on(data, value, known)) return 1'b1;
+        if ((i + 1 >= first || reallocated(line, i + 1)) && equal_on(data, value, known)) begin
+          return 1'b1;
+        end
       end
       return 1'b0;
+    endfunction
+
+    // A victim write-back may lack a write that ended before it, when that
+    // write was a full-line write that missed because the line had already
+    // been evicted, and allocated the line again. Every later write then went
+    // to the new copy.
+    function bit reallocated(line_key_t line, int position);
+      cghn_slc_txn t;
+      if (!hist.exists(line) || position >= hist[line].size()) return 1'b0;
+      if (hist[line][position].forget) return 1'b0;
+      t = txns[hist[line][position].txn];
+      return t.write && t.full;
     endfunction
 
     function void dump_history(line_key_t line);
@@ -666,6 +680,40 @@ package cghn_slc_ref_pkg;
         ways[set*WAYS+way] = '{valid: 1'b0, dirty: 1'b0, tag: 0, part: 0, rrpv: 0};
         part_occ[t.user]--;
       end
+    endfunction
+
+    // A walk with no request live, where every way in scope is handled at
+    // its set's visits and no lock is met
+    function void walk(int kind, bit part_only, int part);
+      foreach (ways[index]) begin
+        model_way_t entry;
+        line_key_t  line;
+        entry = ways[index];
+        if (!entry.valid || (part_only && entry.part != part)) continue;
+        line = line_of(slice_addr(index / WAYS, entry.tag));
+        if (entry.dirty && kind != MAINT_INVAL && exact) begin
+          wb_expect_t expect_wb;
+          golden(line, -1, expect_wb.value, expect_wb.known);
+          wb_expected[line].push_back(expect_wb);
+        end
+        if (entry.dirty && kind == MAINT_INVAL) forget(line);
+        if (kind == MAINT_CLEAN) begin
+          entry.dirty = 1'b0;
+        end else begin
+          part_occ[entry.part]--;
+          entry.valid = 1'b0;
+          entry.dirty = 1'b0;
+        end
+        ways[index] = entry;
+      end
+    endfunction
+
+    // Valid lines of a partition in the tag model
+    function int owned_count(int part);
+      int count;
+      count = 0;
+      foreach (ways[index]) if (ways[index].valid && ways[index].part == part) count++;
+      return count;
     endfunction
 
     // Whether the next memory read of a line is planned to fail

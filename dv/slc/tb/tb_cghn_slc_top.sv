@@ -347,6 +347,7 @@ module tb_cghn_slc_top;
   `include "cghn_slc_tests_steps.svh"
   `include "cghn_slc_tests.svh"
   `include "cghn_slc_tests_random.svh"
+  `include "cghn_slc_tests_walks.svh"
 
   // ==========================================================================
   // Run
@@ -365,7 +366,7 @@ module tb_cghn_slc_top;
     rst_n = 1'b0;
     $display("TEST %s seed %0d sets %0d ways %0d tracker %0d partitions %0d", test_name,
              tb_seed(), SETS, WAYS, TRK_DEPTH, PARTITIONS);
-    run_test(test_name);
+    slc_tests::run_test(test_name);
   end
 
 endmodule
