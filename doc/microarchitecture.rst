@@ -552,3 +552,43 @@ The default build uses eight ``fakeram7_256x256``, four ``fakeram_512x8``
 and eight ``fakeregfile_64x64`` macros. The longest planned logic paths are
 the admit stage (op arbiter, CAM over every entry, bank select) and the decide
 stage (protocol table, victim priority, new set value).
+
+10 Cost per unit
+================
+
+The cells, flops and RAM macros of each unit of ``cghn_top`` at the default
+build are given below, as ``make synth`` measured them at the 3.0 ns clock
+before placement. The netlist is flat, and ``scripts/synth_units.py`` splits
+it. Flops and macros are counted by their instance names, and every other
+cell is counted with the unit whose flops, macros or output ports it drives.
+A cell that drives those of several units is counted with the unit whose
+flops or input ports drive it, and the cells that neither rule places in one
+unit are listed as between units.
+
+=========================  =========  ========  ======
+Unit                           Cells     Flops  Macros
+=========================  =========  ========  ======
+Ingress checker               44,649    12,101       0
+Transaction tracker           86,648    11,083       0
+Snoop filter                  14,052     1,651      12
+Snoop engine                  80,811    10,248       0
+Scrubber                       4,369       966       0
+Memory port                   20,351     5,074       0
+Data buffer                    5,910        42       8
+Response return               12,020     3,090       0
+Fence and error control        4,183     1,268       0
+Registers                      2,478       325       0
+Reset synchronizer                 4         2       0
+Between units                  1,113         0       0
+=========================  =========  ========  ======
+Total                        276,588    45,850      20
+=========================  =========  ========  ======
+
+The tracker entries and the snoop engine's entries and send ports take most
+of the cells. About half of the ingress flops hold the clusters' WDAT beat
+FIFOs, four beats of 265 bits for each cluster. Each FIFO takes one write and
+one read a cycle and stays below the 4,096 bits from which the RAM wrappers
+use macros, so no flop array of one write and one read a cycle is past the
+threshold at the default build. At the max build the memory port's read
+queue (128 entries of 39 bits, 4,992 bits) is past it and stays in flops.
+
