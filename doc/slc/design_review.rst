@@ -71,10 +71,13 @@ that are known to fail are listed in section 2.
      - hang
      - The first visit records the ways in scope, and each revisit handles
        only what is left of that record. A visit that cannot be taken is
-       offered again and is never held in the pipeline.
-     - tb_cghn_slc_tag (recorded and remaining ways), walk_meets_alloc,
-       walk_clean_hit, random_walks. A steady stream of write hits into one
-       set during a walk is not run yet.
+       offered again and is never held in the pipeline. A visit that leaves
+       locked ways holds the set's later requests until the walk leaves the
+       set, and a waiting walk op takes the write-back credits first, which
+       gives the bound of interface section 8.4.
+     - tb_cghn_slc_tag (recorded and remaining ways, credit priority),
+       tb_cghn_slc_tracker (set hold), walk_meets_alloc, walk_clean_hit,
+       random_walks, walk_write_flood
    * - 19
      - With a 2:1 mix over four times the capacity and about one hit in
        four, memory reads limit upstream R to about 0.375 lines a cycle,
@@ -82,7 +85,7 @@ that are known to fail are listed in section 2.
      - target not reachable as stated
      - The target is upstream R at 85% of one line every two cycles at the
        default build. The outstanding-write table has 16 entries.
-     - not covered yet
+     - throughput_miss (0.452 lines a cycle), throughput_hit
 
 2 Faults found while building
 =============================
@@ -101,16 +104,51 @@ it.
      - Fix
      - Tests
    * - B1
-     - A partial write that hit sent its B before its merged line had
-       reached the array. A victim choice of that way right after then
-       wrote back the line without the write's bytes.
-     - data corruption
-     - open, listed in the known issues
-     - random_hot (max build, seed 1)
+     - The reference model required a victim write-back to carry a
+       full-line write whose B came first, although that write reached its
+       decision after the eviction, missed and allocated the line again.
+       Section 12 gives the old copy's value to such a write-back.
+     - testbench fault, no port outcome wrong
+     - The model accepts the value at the evicting decision when the next
+       write of the line is a full-line write.
+     - random_hot (max build, seed 1), part_lower_traffic
    * - B2
      - The tracker checker refused a read hit on a way that a CLEAN walk's
        write-back still held, which the interface specification allows
        (sections 7.4 and 12).
      - checker fault, no port outcome wrong
-     - open
-     - walk_clean_hit, random_walks (min build)
+     - The checker allows one request entry and one walk entry on a way,
+       never two of either.
+     - walk_clean_hit, random_walks
+   * - B3
+     - In a two-state simulator the synchronized reset can start low with
+       no falling edge, so the register checker saw ``pready`` high at the
+       first clock edge of reset.
+     - checker fault
+     - The checker skips the first clock edge of a reset and checks every
+       later one.
+     - every slice run in Verilator
+   * - B4
+     - A walk ended when the data of its last write-back had left on W,
+       before its B, against interface section 8.3, so a write-back error
+       could be logged after DONE.
+     - wrong status
+     - The memory port marks the outstanding writes of a walk and reports
+       their B to the maintenance unit, which ends the walk at the last one.
+     - walk_kinds, walk_failed_fill, random_walks
+   * - B5
+     - The data array's bank room was combinational from the decision
+       register and fed the tracker's pick, a path of -654 ps in
+       ``make synth-slc``.
+     - timing
+     - The room is a register, with a threshold raised from 7 to 9 queue
+       entries for the op it no longer sees.
+     - ``make synth-slc``, random_hot, throughput_hit
+   * - B6
+     - A reading of the RTL against the specification found that hits also
+       wait for write-back credits and that each AXI input register takes
+       one request with the tracker full, which the specification did not
+       state.
+     - specification gap
+     - The specification states both (sections 10 and 12).
+     - none, found by reading
