@@ -15,7 +15,7 @@ include tools/tools.mk
 
 .PHONY: help ci lint test test-unit test-top regress coverage formal elab \
         synth synth-slc pnr pnr-lec gates model measure coverage-report mutants mutants-ci \
-        tools-check clean FORCE
+        mutants-slc mutants-ci-home mutants-ci-slc tools-check clean FORCE
 
 # ============================================================================
 # Design
@@ -103,6 +103,8 @@ help:
 	@echo "make gates         netlist of make pnr: reset from X and one test"
 	@echo "make model         protocol models"
 	@echo "make mutants       every row of the mutant table"
+	@echo "make mutants-slc   every row of the slice's mutant table"
+	@echo "make mutants-ci    the mutant rows of both tables marked for CI"
 	@echo "make measure       the measured targets, one figure a line"
 	@echo "make tools-check   the tools that CI needs, with their versions"
 	@echo "Options: TEST=name, SIMS='verilator fourstate', TEST_TIMEOUT=seconds"
@@ -582,7 +584,8 @@ coverage-report:
 MEASURE_DIR     := build/measure
 MEASURE_RUNS    := miss_latency:MISS_LATENCY throughput:THROUGHPUT \
                    stale_bits:STALE_PCT silent_cluster:FENCE_CYCLES
-SLC_MEASURE_RUNS := hit_latency:HIT_LATENCY miss_latency:MISS_LATENCY
+SLC_MEASURE_RUNS := hit_latency:HIT_LATENCY miss_latency:MISS_LATENCY \
+                    throughput_hit:HIT_THROUGHPUT throughput_miss:MISS_THROUGHPUT
 
 # The stale-bit measurement runs four walks of the scrubber over 2,048 sets,
 # which is longer than a per-landing test may take.
@@ -885,49 +888,84 @@ model:
 # Mutants
 # ============================================================================
 
-MUTANT_DIR  := build/mutants
-MUTANT_SIM  := fourstate
+MUTANT_DIR       := build/mutants
+MUTANT_SIM       := fourstate
+SLC_MUTANT_TABLE := dv/slc/mutants.tsv
+SLC_MUTANT_DIR   := $(MUTANT_DIR)/slc
 
-# Row ids and the tests that they name; $1 is ci for the rows marked for CI
+# Tables and result folder of a block, home or slc; no block means both tables
+mutant_tables = $(strip $(if $(filter slc,$1),,$(MUTANT_TABLE)) \
+                  $(if $(filter home,$1),,$(SLC_MUTANT_TABLE)))
+mutant_folder = $(if $(filter slc,$1),$(SLC_MUTANT_DIR),$(MUTANT_DIR))
+
+# Row ids and the tests that they name; $1 is ci for the rows marked for CI,
+# $2 the block
 mutant_rows  = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
                  && ("$1" != "ci" || $$8 == "yes") { print $$1 }' \
-                 $(MUTANT_TABLE) 2>/dev/null)
+                 $(call mutant_tables,$2) 2>/dev/null)
 mutant_tests = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
                  && ("$1" != "ci" || $$8 == "yes") && $$6 != "-" { print $$6 }' \
-                 $(MUTANT_TABLE) 2>/dev/null | sort -u)
+                 $(call mutant_tables,$2) 2>/dev/null | sort -u)
 
-# Four-state results of the tests that mutants name, and names that match
-# no test
-mutant_results = $(strip $(foreach name,$1,$(if $(filter $(name),$(ALL_UNIT_TESTS)),\
-                   $(FS_DIR)/unit/$(name).result,$(foreach run,$(ALL_TOP_RUNS),\
+# Unit testbenches and top-level runs of each block, whatever TEST picks
+mutant_units_home := $(ALL_UNIT_TESTS)
+mutant_units_slc  := $(basename $(notdir $(SLC_UNIT_LISTS)))
+mutant_runs_home  := $(ALL_TOP_RUNS)
+mutant_runs_slc   := $(call list_runs,$(SLC_TESTS))
+mutant_kind_home  := top
+mutant_kind_slc   := slc
+
+# Four-state results of the tests that mutants of block $2 name, and names
+# that match no test
+mutant_results = $(strip $(foreach name,$1,$(if $(filter $(name),$(mutant_units_$2)),\
+                   $(FS_DIR)/unit/$(name).result,$(foreach run,$(mutant_runs_$2),\
                    $(if $(filter $(name),$(call run_test_name,$(run))),\
-                   $(FS_DIR)/top/$(run).result)))))
-mutant_unknown = $(strip $(foreach wanted,$1,$(if $(call mutant_results,$(wanted)),,$(wanted))))
+                   $(FS_DIR)/$(mutant_kind_$2)/$(run).result)))))
+mutant_unknown = $(strip $(foreach wanted,$1,$(if $(call mutant_results,$(wanted),$2),,$(wanted))))
 
 # Every test that a mutant names has to pass first, or a kill means nothing.
 # The named results are prerequisites, so a make that runs the tests as well
 # runs each of them once.
-# $(call run_mutants,rows,tests,summary options)
+# $(call run_mutants,rows,tests,summary options,block)
 define run_mutants
 	@if [ -z "$(strip $1)" ]; then \
-	  echo "mutants: no row to run in $(MUTANT_TABLE)"; exit 1; \
+	  echo "mutants: no row to run in $(call mutant_tables,$4)"; exit 1; \
 	fi
-	$(call test_summary,$(call mutant_results,$2),$(if $(call mutant_unknown,$2),no test \
-	  matches $(call mutant_unknown,$2)),mutant tests: ) \
+	$(call test_summary,$(call mutant_results,$2,$4),$(if $(call mutant_unknown,$2,$4),no test \
+	  matches $(call mutant_unknown,$2,$4)),mutant tests: ) \
 	  || { echo "mutants: a named test fails on the design itself"; exit 1; }
-	@$(MAKE) $(patsubst %,$(MUTANT_DIR)/%.status,$1) || true
-	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_DIR=$(MUTANT_DIR) \
+	@$(MAKE) $(patsubst %,$(call mutant_folder,$4)/%.status,$1) || true
+	@MUTANT_TABLE=$(call mutant_tables,$4) MUTANT_DIR=$(call mutant_folder,$4) \
 	  scripts/mutant_run.sh --summary $3 $1
 endef
 
-mutants: $(call mutant_results,$(call mutant_tests,all))
-	$(call run_mutants,$(call mutant_rows,all),$(call mutant_tests,all),--record)
+mutants: $(call mutant_results,$(call mutant_tests,all,home),home)
+	$(call run_mutants,$(call mutant_rows,all,home),$(call mutant_tests,all,home),--record,home)
 
-mutants-ci: $(call mutant_results,$(call mutant_tests,ci))
-	$(call run_mutants,$(call mutant_rows,ci),$(call mutant_tests,ci),)
+mutants-slc: $(call mutant_results,$(call mutant_tests,all,slc),slc)
+	$(call run_mutants,$(call mutant_rows,all,slc),$(call mutant_tests,all,slc),--record,slc)
+
+# The rows of each block run apart, so that under --keep-going a failure in
+# one block still leaves the other's result.
+mutants-ci: $(if $(call mutant_rows,ci,home),mutants-ci-home) \
+            $(if $(call mutant_rows,ci,slc),mutants-ci-slc)
+	@if [ -z "$(strip $(call mutant_rows,ci))" ]; then \
+	  echo "mutants: no row is marked for CI"; exit 1; \
+	fi
+
+mutants-ci-home: $(call mutant_results,$(call mutant_tests,ci,home),home)
+	$(call run_mutants,$(call mutant_rows,ci,home),$(call mutant_tests,ci,home),,home)
+
+mutants-ci-slc: $(call mutant_results,$(call mutant_tests,ci,slc),slc)
+	$(call run_mutants,$(call mutant_rows,ci,slc),$(call mutant_tests,ci,slc),,slc)
 
 $(MUTANT_DIR)/%.status: FORCE
 	@MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_DIR=$(MUTANT_DIR) \
+	  MUTANT_SIM=$(MUTANT_SIM) MUTANT_TIMEOUT=$(TEST_TIMEOUT) \
+	  scripts/mutant_run.sh $*
+
+$(SLC_MUTANT_DIR)/%.status: FORCE
+	@MUTANT_TABLE=$(SLC_MUTANT_TABLE) MUTANT_DIR=$(SLC_MUTANT_DIR) \
 	  MUTANT_SIM=$(MUTANT_SIM) MUTANT_TIMEOUT=$(TEST_TIMEOUT) \
 	  scripts/mutant_run.sh $*
 

@@ -75,6 +75,9 @@ Message                                            Handshake    Meaning
 ``mem_trk_bdone``                                  event        B of a request's memory write
 ``mem_tag_wb_free``                                event        write-back slot free, its second beat is in W
 ``mem_tag_owt_free``                               event        outstanding-write entry freed by its B
+``mem_mnt_walk_bdone``                             event        B of a walk write-back
+``mnt_tag_op_pending``                             level        walk visit op waiting to issue
+``mnt_trk_hold``                                   level        set whose new requests wait behind the walk
 ``trk_tag_walk_free``                              event        walk entry freed
 ``trk_rsp_rvalid``, ``trk_rsp_bvalid``             level        entries whose response may leave
 ``rsp_trk_rdone``, ``rsp_trk_bdone``               event        last R beat or B of an entry has left
@@ -302,6 +305,13 @@ Because every read and full-line write reserves a slot and a write entry,
 lookups of those kinds wait at issue while either pool is empty, hits
 included.
 
+A walk visit that lacks a credit it needs takes the returning credits ahead
+of requests. While the maintenance unit offers a visit (``mnt_tag_op_pending``)
+and the visit lacks a credit, no tracker op that needs a write-back slot or a
+write entry is issued. Under a flood of request writes those ops could
+otherwise take every credit that comes back and hold the walk indefinitely.
+Fail ops need no credit and still issue.
+
 4.5 Decision
 ------------
 
@@ -361,7 +371,8 @@ is registered into s2, which keeps the compare out of the decide cycle.
 
 The result carries the op kind, entry, set, tag, hit, allocation and way,
 the data and memory actions, the victim or walk write-back with its tag and
-slot, and for a walk the ways that remain. The actions are given below.
+slot, and for a walk the ways that remain and whether a recorded way was
+locked (``walk_locked``). The actions are given below.
 
 =================  ================================================
 Flag               Set for
@@ -385,7 +396,7 @@ The tracker has ``TRK_DEPTH`` request entries and ``WALK_DEPTH`` (2) walk
 entries. A walk entry is allocated from a walk result, which the tracker
 tells apart from request results by its op kind. A request entry holds the request, its line
 and ID chain links, its decision (allocation, lock, way) and the state bits
-of its progress, 95 bits at the default build. The events that move an
+of its progress, 96 bits at the default build. The events that move an
 entry are given below.
 
 =====================================  ==============================================
@@ -394,6 +405,7 @@ Event                                  Effect on the entry
 admission                              request stored, chain links set, a refused read
                                        is ready to respond
 last W beat                            write data complete, full-line flag
+walk hold of the entry's set           held at admission, released when the hold drops
 tag op taken                           op issued, or the fail op in flight
 tag result                             way, allocation, lock when hit or allocated
 array read done (read)                 response ready, OKAY
@@ -450,6 +462,15 @@ The lock CAM covers all request and walk entries. The way decode of each
 holder runs beside its set compare, so the path is one compare and the OR
 tree.
 
+5.5 Walk hold
+-------------
+
+While the maintenance unit holds a set (``mnt_trk_hold_valid`` with
+``mnt_trk_hold_set``), a request of that set admitted with a passed check is
+marked held. A held entry asks for no request tag op, but its fail op still
+goes. The mark is cleared in every entry when the hold drops. Entries
+admitted before the hold rose are not held, nor are refused requests.
+
 6 Data array
 ============
 
@@ -465,9 +486,14 @@ every op queued before it, so a victim read of a way is never passed by a
 later write of that way.
 
 The queue never refuses a push. Instead the bank is shown free to the tag
-pipeline only while the queue, counted after this cycle's pushes, has at
-least 7 free places, enough for two ops each from s1, s2 and the op now
-issued, and a fill. A fill is accepted while at least 5 places are free.
+pipeline only while its room flag is set. The flag is a register, loaded
+each cycle with whether the queue, counted after this cycle's result pushes
+and the fill that enters in this cycle, has at least 9 free places. The
+register keeps the result decode out of the issue path. Because the flag is
+one cycle old, it covers two ops each from s1, s2 and s3 and the op now
+issued, and a fill. The flag is low in the first cycle after reset. A fill
+is accepted while at least 5 places are free, counted after this cycle's
+result pushes.
 
 6.2 Scheduler
 -------------
@@ -554,7 +580,9 @@ of a line is outstanding at a time.
 ``BREADY`` is high from the cycle after reset release. A B is registered and
 then frees its entry and its credit and clears its bit in every wait mask.
 The B of a request write goes to the tracker with OKAY or SLVERR. The B of a
-write-back has no requester, so an error logs WRITEBACK with the line.
+write-back has no requester, so an error logs WRITEBACK with the line. Each
+entry records whether a walk result allocated it, and the B of such an entry
+pulses ``mem_mnt_walk_bdone`` to the maintenance unit.
 
 8.3 Write jobs
 --------------
@@ -563,7 +591,7 @@ The sources of the AWs are pushed into an order queue as the AW register is
 loaded, so W beats follow AW order. The W register loads one beat a cycle,
 reading the line buffer in the loading cycle, and ``WLAST`` is high on beat
 1. A write-back slot is freed once its second beat is in the W register. The
-free goes to the tag pipeline's slot credit and to the maintenance unit.
+free goes to the tag pipeline's slot credit.
 
 9 Response return
 =================
@@ -588,12 +616,14 @@ see.
 --------------
 
 The maintenance unit leaves reset in its init state and offers one
-``INIT`` op a cycle for sets 0 to SETS-1. Consecutive sets fall into
-different banks, and nothing else is issued, so one set is cleared each
-cycle from cycle 2. The unit then waits for the result of the last set and
-sets ``STATUS.INIT_DONE``, which counting from the RTL is readable from
-cycle SETS + 5. The ingress registers the flag once more, so ``ARREADY`` and
-``AWREADY`` rise in cycle SETS + 6 (2,054 at the default build).
+``INIT`` op a cycle for sets 0 to SETS-1. The first op waits one cycle,
+because the data array's room flags are low in the first cycle after reset.
+Consecutive sets fall into different banks, and nothing else is issued, so
+one set is cleared each cycle from cycle 3. The unit then waits for the
+result of the last set and sets ``STATUS.INIT_DONE``, which counting from
+the RTL is readable from cycle SETS + 6. The ingress registers the flag once
+more, so ``ARREADY`` and ``AWREADY`` rise in cycle SETS + 7 (2,055 at the
+default build).
 
 10.2 Maintenance walks
 ----------------------
@@ -608,8 +638,8 @@ idle        waits for an accepted command, then starts at set 0 with every
 issue       offers the visit op while its bank is free
 wait        waits for the visit's result, then revisits the set with the
             remaining ways or moves to the next set
-drain       after the last set, waits until every write-back slot that the
-            walk took has been freed
+drain       after the last set, waits until every write-back of the walk
+            has its B
 ==========  ===============================================================
 
 One visit is in flight at a time. A visit that the tag pipeline does not
@@ -637,9 +667,22 @@ The ways left for a revisit are the recorded ways that are not done, which
 are the locked ways and the dirty ways beyond the first. A write-back takes
 a walk entry, a slot and an outstanding-write entry from the result, and its
 line enters the table in that cycle, so a later read of the line reaches
-memory after the write-back. The walk ends once the data of its last
-write-back has left on W, which can be before that write's B. The walk counts no hit or miss and changes no
+memory after the write-back. The walk counts no hit or miss and changes no
 re-reference value.
+
+The maintenance unit counts the walk's write-back results up and
+``mem_mnt_walk_bdone`` pulses down. The drain state ends in the cycle in
+which the count is zero, so the walk ends at the B of its last write-back.
+The count cannot exceed ``OWT_DEPTH`` because each write-back holds a table
+entry until its B.
+
+A visit whose result reports a recorded way locked and leaves ways for a
+revisit raises the hold on the walk's set, and the visit result that leaves
+no ways drops it (section 5.5). Requests admitted to the set while the hold
+is up wait, so the live requests that hold or may take a lock of the set
+form a fixed group. Each of them retires without the walk, so the set is
+left after a bounded number of visits. Holding only later requests keeps an
+older request of the same ID, on which a lock holder may wait, free to go.
 
 11 Registers
 ============
@@ -677,7 +720,7 @@ Unit              Item                                                Flop bits 
 Ingress           AR and AW input registers                           134
 Ingress           write data queue, 8 writes                          128
 Ingress           W beat register                                     about 300
-Tracker           64 request entries of 95 bits                       6,080
+Tracker           64 request entries of 96 bits                       6,144
 Tracker           2 walk entries                                      38
 Tag pipeline      stage registers s1 to s3, with the s3 set           780
 Tag pipeline      occupancy, hit and miss counts, 16 partitions       1,280
@@ -723,7 +766,7 @@ them as follows.
   that reads of other lines pass them.
 - ``RREADY`` and ``BREADY`` are always high after reset, and R and B are
   registered on entry.
-- A write-back slot is freed when its second beat is in the W register, and
-  the walk's drain state waits for the slots of its write-backs to be freed.
+- A write-back slot is freed when its second beat is in the W register.
+  The walk's drain state waits for the B of every write-back of the walk.
 - A walk keeps one visit in flight, and its revisit mask comes from the
   result.

@@ -1,0 +1,495 @@
+.. ============================================================================
+.. test_plan.rst : slice testbench, checks and tests
+.. ============================================================================
+
+=========================================
+Congaree-HN System Cache Slice: Test Plan
+=========================================
+
+1 Testbench
+===========
+
+The top-level testbench ``tb_cghn_slc_top`` places ``cghn_slc_top`` between
+an AXI4 master model on the upstream port and an AXI4 memory model on the
+memory port, with an APB requester on the register port and a checker on
+every port. Expected values come from the interface specification through a
+transaction-level reference model, never from the design. The file list is
+``dv/slc/tb/tb_cghn_slc_top.f``, which takes the RTL, the macro models and
+the bound checkers from ``rtl/slc/cghn_slc_sim.f``. The tests are listed in
+``dv/slc/tests/top.list``.
+
+The parts of the testbench are listed below.
+
+===============================  ==========================================================
+Part                             Function
+===============================  ==========================================================
+``cghn_slc_axi_master``          upstream AXI4 master with request queues, gaps and ready
+                                 knobs
+``cghn_slc_axi_mem``             memory with random latency, backpressure on every
+                                 channel, out-of-order completion and injected errors
+``cghn_slc_apb_driver``          APB requester with read and write tasks
+``cghn_slc_ref_model``           value history of every line, a tag model of the slice,
+                                 and the expected responses and memory traffic
+``cghn_slc_tb_checker``          per-cycle port checks and reset checks
+``cghn_slc_tb_pkg``              register offsets, address and data helpers
+``cghn_slc_tests_steps.svh``     common steps: reset, registers, walks, requests, waits
+``cghn_slc_tests.svh``           directed tests, selected by ``+test``
+``cghn_slc_tests_random.svh``    random traffic tests
+``cghn_slc_tests_walks.svh``     partition, walk, log and throughput tests
+===============================  ==========================================================
+
+A test is chosen with ``+test=NAME`` and seeded with ``+seed=N``, so one seed
+gives one run. The clock has a 10 ns period, and reset is asserted before the
+first clock edge so that the reset synchronizer starts from a known state.
+A failed check prints its message as an error and is counted. At its end a
+test waits until every request is answered and the memory port has been idle
+for 64 cycles, then prints a ``STATS`` line and ``TEST PASSED`` when no check
+failed, or ``TEST FAILED`` with the count and the first message. A watchdog
+ends a run that passes ``+watchdog=CYCLES`` cycles (200,000 by default) with
+``TEST FAILED``. The plusargs ``+up_trace`` and ``+mem_trace`` print every
+upstream and memory transfer.
+
+1.1 AXI master model
+--------------------
+
+The tests build each request in the reference model and queue it in the
+master, which keeps one queue for AR, one for AW and one for W. Each channel
+offers the head of its queue unless a gap is drawn for that cycle, and the
+master hands every handshake to the reference model in the cycle it
+happens. An AR and an AW taken in one cycle are recorded AR first. W beats
+follow AW order and, unless ``w_early`` is set, wait until their AW is
+accepted. Lock and QoS are driven with random values, which the slice
+ignores. The knobs are listed below.
+
+===============  ================================================================
+Knob             Effect
+===============  ================================================================
+``ar_gap_pct``   chance in percent that AR offers nothing in a cycle
+``aw_gap_pct``   the same for AW
+``w_gap_pct``    the same for W
+``r_ready_pct``  chance that ``RREADY`` is high in a cycle (100 by default)
+``b_ready_pct``  chance that ``BREADY`` is high in a cycle (100 by default)
+``w_early``      W beats may be offered before their AW is accepted
+===============  ================================================================
+
+1.2 Memory model
+----------------
+
+The memory model holds a sparse copy of memory in the reference model. A line
+never written reads as a pattern made from its address. Read data is taken
+when the read address is accepted, and a write updates the content when both
+of its beats are in, unless it is answered with an error. Latency is drawn
+per burst between two limits. R beats of one ID come in order, and beats of
+different IDs may interleave. B responses come in any order across IDs. A
+reset drops every transfer in flight and keeps the content. The knobs are
+listed below.
+
+=========================================  ===================================================
+Knob                                       Effect
+=========================================  ===================================================
+``latency_min``, ``latency_max``           least and most cycles from AR to the first R beat
+                                           (2 and 20)
+``b_latency_min``, ``b_latency_max``       least and most cycles from the last W beat to B
+                                           (2 and 20)
+``ar_ready_pct``, ``aw_ready_pct``,        chance that each ready or valid is high in a cycle
+``w_ready_pct``, ``r_valid_pct``,          (100 by default)
+``b_valid_pct``
+``w_ready_period``                         ``WREADY`` high once every N cycles instead
+``rresp_error_pct``, ``bresp_error_pct``   chance of SLVERR or DECERR on a read beat or a B
+``interleave``                             R beats of different IDs may interleave
+=========================================  ===================================================
+
+A test can also plan errors for a line. ``plan_read_error`` makes the next
+memory reads of the line fail, and ``write_error_line`` makes every write of
+the line fail. An errored R beat carries random data.
+
+1.3 APB driver
+--------------
+
+The APB driver runs one access at a time, with a setup phase and an access
+phase that lasts until ``PREADY``. It fails the run when ``PREADY`` stays low
+for 1,000 cycles, when read data is unknown, or when ``PSLVERR`` is unknown.
+
+1.4 Reference model
+-------------------
+
+The reference model keeps every request in acceptance order, per ID and per
+line. The value of a line is a base (the memory content after a reset, or
+the address pattern) followed by the writes and the losses of the line in
+acceptance order. A request sees the base and every write accepted before it.
+A lost value (a failed write-back, a dirty line dropped by an INVAL walk, or
+a write accepted while an INVAL walk runs) makes the line's bytes unknown
+until they are written again, and reads of the line that are still open are
+no longer compared.
+
+In exact mode the model also keeps a tag model of the slice: the valid,
+dirty, tag, partition and re-reference value of every way, and the partition
+table, occupancies and hit and miss counts. Each request is decided at its
+acceptance, in acceptance order, with the victim choice of the
+specification. Tests use exact mode where the decisions follow acceptance
+order, which holds when each request waits for the previous one to retire
+(20 cycles after its last response) and no lock is held. Section 2.1 lists
+what exact mode adds.
+
+1.5 Checker
+-----------
+
+The checker ``cghn_slc_tb_checker`` watches every port in every cycle. Its
+checks are part of section 2.
+
+2 Checks
+========
+
+The checks below run in every test. Each failure names the request, the line
+and the values seen.
+
+============================================================================  =============
+Check                                                                         Section
+============================================================================  =============
+Valid, ready and interrupt outputs known after reset, payloads known while
+valid, and the strobed bytes of a memory W beat known                         4, 11
+Every valid output low in reset (from the second edge), ``PREADY`` low        11
+No upstream ready in the first SETS cycles after reset release                11
+Upstream R and B and memory AR, AW and W held with their payload until ready  4.1, 4.2
+R beat and B only for an ID with a request waiting, oldest first, and no R
+beat of another ID inside a burst                                             5.4
+``RRESP`` and ``BRESP`` as the form, a memory error or a failed write gives,
+and data zero with an error                                                   5.2, 6.3
+Read data equal to the line's value at acceptance, on the known bytes         6.3, 12
+``RLAST`` on the last beat, B only after every W beat                         5.1, 5.3
+Memory AR and AW of one line of this slice, two beats of 32 bytes, INCR,
+``WLAST`` on the second beat                                                  10
+Memory read IDs below ``TRK_DEPTH`` and write IDs below ``OWT_DEPTH``, none
+reused while outstanding                                                      10
+No memory read of a line while a write of it has no B or another read of it
+is outstanding, and no memory write while any transfer of it is outstanding   10
+A memory read only for the oldest open request of its line, a read, at most
+one read a request                                                            6.2
+A strobed memory write only for the oldest open request, a write, with
+exactly its bytes, at most one write a request                                6.2
+Every other memory write is a write-back, checked as in section 2.1           6.2, 8.2
+============================================================================  =============
+
+2.1 Exact and legality checks
+-----------------------------
+
+Outside exact mode the model checks legality only. Read data must equal the
+value of the line that the request sees at acceptance, on the bytes that are
+known. A write-back must hold every write of its line that has ended and may
+hold later ones, so its data must equal the value after some prefix of the
+line's history that contains every ended write. After a walk under traffic
+(``wb_any_prefix``) any prefix is allowed, because a walk may copy a line out
+before a write that hit it. A victim may also lack an ended full-line write
+that missed because the line had already been evicted, since that write
+allocated a new copy. Whether a request hits, allocates or goes to memory is
+not checked, because the tag decisions may follow another order than
+acceptance when requests meet.
+
+In exact mode the checks below are added.
+
+=====================================  ======================================================
+Item                                   Checked exactly
+=====================================  ======================================================
+hit or miss                            a predicted hit reads and writes no memory, a read
+                                       miss reads memory once, a partial write miss writes
+                                       memory once, a full-line write miss writes memory
+                                       only when it cannot allocate
+victim choice                          a dirty victim is written back, a clean one is not,
+                                       and each write-back carries the line's whole value at
+                                       its decision, in order per line
+walk write-backs                       a walk of an idle slice (``walk()`` in the model)
+                                       writes back every dirty line in scope
+missing write-backs                    every predicted write-back has come when the test ends
+partition counters                     ``PART_OCC``, ``PART_HITS`` and ``PART_MISSES`` equal
+                                       the model where the test reads them
+failed fills                           the tag model leaves the way of a read whose memory
+                                       read is planned to fail invalid
+=====================================  ======================================================
+
+2.2 Bound checkers
+------------------
+
+Each unit carries a checker module from ``rtl/slc/assert``, bound into it.
+Every checker runs in every top-level run, and the tag and tracker checkers
+also run in their unit testbenches. Each failure prints the unit and the
+rule. The checkers are listed below.
+
+===========================  ==================================================================
+Checker                      Holds
+===========================  ==================================================================
+``cghn_slc_ing_chk``         upstream handshakes stable, nothing taken before the init walk,
+                             admission in acceptance order with the right fields and check
+                             result, refusal log entries, W beats of admitted writes only and
+                             in order, write done after the last beat
+``cghn_slc_tracker_chk``     admission only by handshake, one request op and at most one
+                             invalidate an entry, no op for a line waiter, line and ID waiters
+                             behind live older entries, no way locked twice by requests or by
+                             walks, no victim or walk write-back of a locked way, fill, response
+                             and retirement rules, walk entry credits
+``cghn_slc_tag_chk``         one op a cycle into a free bank with its credits, no request op
+                             that takes credits ahead of a waiting walk op, alternation, credit
+                             bounds, allocations inside the way mask and limit and never into a
+                             locked way, no line in two ways, result one cycle after decide,
+                             occupancy bounds
+``cghn_slc_data_chk``        at most two data ops a result, no queue overflow or empty pop,
+                             one read and one write a cycle, no read and write of one bank in a
+                             cycle, array writes in bank order and after the victim reads of
+                             their way, stalled fill held
+``cghn_slc_lbuf_chk``        one writer of an entry's line a cycle, no merge into a write-back
+                             slot, indices known
+``cghn_slc_mem_chk``         table and queue bounds, stable AXI requests, line bursts of this
+                             slice, no AR or AW while an older write of the line has no B, one
+                             AW a table entry, write-back AW after its slot is filled, W after
+                             AW with ``WLAST`` on beat 1, known R and B IDs, frees after their
+                             response
+``cghn_slc_rsp_chk``         R and B stable, only from entries shown ready, bursts not
+                             interleaved, beat halves and ``RLAST``, zero data with an error,
+                             an idle port starts a ready entry at once
+``cghn_slc_maint_chk``       init ops once each in set order, init done once every set is
+                             cleared, walk visits in order one at a time, done only after
+                             every set and the B of every walk write-back, no walk B without a
+                             write-back
+``cghn_slc_regs_chk``        no wait state, ``PSLVERR`` only and exactly for a refused
+                             maintenance command, one-cycle command, log count within depth
+===========================  ==================================================================
+
+3 Unit testbenches
+==================
+
+Two units have their own testbench in ``dv/slc/unit``. Each runs under
+``make test`` with seed 1 in both simulators, with its unit's bound checker,
+and passes when it prints ``PASS``. Each also fails when a case that it
+counts was never reached.
+
+``tb_cghn_slc_tag`` drives the tag pipeline with models of the tracker, the
+memory port, the data array and the maintenance unit. After the init walk it
+runs 30,000 cycles of random tracker ops over six sets (0 to 4 and the last)
+and 2 x WAYS + 2 tags, with walk steps now and then, a random partition table
+and random locks, then drains for 300 cycles. It compares in every cycle the
+bank free flags, the ready of each op source (including the hold of request
+ops behind a walk op that waits for credits), the lock request of s1, every
+result and written set against a set model, the partition counters and the
+credit counts. After the drain every credit must be back. It must reach hits,
+allocations at the limit, victim and walk write-backs, failed fills,
+bypasses, visits that meet a lock and request ops held behind a walk op.
+
+``tb_cghn_slc_tracker`` drives the tracker with models of the ingress, the
+tag pipeline, the data array, the memory port and the response return. It
+admits 3,000 random requests over four IDs, in phases of 250 that each draw
+their own load, pool of sets and pool of tags, with walk write-backs and walk
+holds on one set of the pool. It checks the tag ops (free bank, line,
+kind, partition, line order, no op of a held request, one op a request and
+one invalidate after a failed fill), the log entries, retirement, the
+responses against ID order, and the lock CAM against its model. It must
+reach fills, failed fills, walk write-backs, walk holds and at least 100
+lock checks.
+
+4 Tests
+=======
+
+``make test`` runs every line of ``dv/slc/tests/top.list`` in both
+simulators, the two-state one and the four-state one, beside the unit
+testbenches. A line names the test, the seed and the build, and a missing
+build is the default one. Most tests end with a CLEAN walk of the whole
+slice and compare memory with the model. The tests are listed below with
+their runs, each named by build with its seeds where they are not just seed
+1, and with the section of the interface specification that each covers.
+
+=================================  =================  ====================================================  ============
+Test                               Runs               Checks                                                Section
+=================================  =================  ====================================================  ============
+``smoke_read_miss``                default            a read miss of two beats and one of one beat on the   6.2
+                                   min                slice as reset, no allocation
+``smoke_read_hit``                 default            a read miss that allocates, then a hit of its line    6.2
+``smoke_write_read``               default            a full-line write and a partial write, each read      6.2, 6.3
+                                   min                back
+                                   mid
+                                   max
+``registers``                      default            reset values, parameters, read-back of every          8.1, 9.2, 14
+                                   min                partition entry, unlisted offsets, commands refused
+                                   mid                during the init walk, during a walk and for a
+                                   max                partition out of range, ``WALK_BUSY``, ``WALK_DONE``
+                                                      and the interrupt, counter clears
+``table_read_hit``                 default            read hits in every accepted form, from another        5.1, 6.2
+                                                      partition and without the allocate hint
+``table_write_full_hit``           default            full-line write hits, INCR and WRAP, without the      6.2
+                                                      allocate hint
+``table_write_part_hit``           default            partial write hits of one beat and of two beats with  5.3, 6.2
+                                                      strobe holes, merged bytes read back
+``table_write_part_miss``          default            partial write misses, an empty beat among them,       6.2
+                                                      written to memory with their strobes and not
+                                                      allocated
+``table_read_miss_alloc``          default            allocating read misses of two partitions, the read    6.1, 7.2
+                                                      hint alone, and a partition of one way
+``table_read_miss_noalloc``        default            each reason not to allocate a read (slice off,        6.1
+                                   min                partition off, no read allocation, no hint,
+                                   max                partition out of range, no ways, limit 0), for a
+                                                      first and a repeated read
+``table_write_full_miss_alloc``    default            full-line write misses that allocate without a        6.1, 6.2
+                                                      memory write, INCR and WRAP
+``table_write_full_miss_noalloc``  default            the same reasons for full-line writes, each written   6.1
+                                                      to memory
+``table_victim_wb``                default            dirty victims written back with their value, clean    6.2, 7.2
+                                   min                victims dropped
+                                   mid
+                                   max
+``same_line_write_read``           default            a read offered once a write of its line is accepted,  5.4, 12
+                                                      over hits, misses, one-beat writes and one ID,
+                                                      memory latency 30 to 60
+``same_line_read_write``           default            a write offered once a read of its line is accepted   5.4, 12
+``same_line_write_write``          default            two partial writes of a line held and not held, two   12
+                                                      full-line writes allocating and not
+``same_line_wb_miss``              default            a line misses again, by a read and by a partial       10, 12
+                                   min                write, while its victim write-back waits 200 to 250
+                                                      cycles for B
+``same_line_victim_live``          default            the first-choice victim is locked by a read whose R   7.4
+                                   min                is held back, so another way is chosen
+                                   mid
+                                   max
+``victim_meets_hit``               default            a partial or full write hits the first-choice victim  7.4, 7.5
+                                   min                0 to 9 cycles before a read miss of the set
+``failed_fill_waiting``            default            failed allocating reads with a read, a write or both  6.3, 9.1,
+                                   min                waiting on the line, a failed read that does not      9.2
+                                                      allocate and a failed partial write: SLVERR, log
+                                                      entries and the ``LOGGED`` interrupt
+``refused_forms``                  default            thirteen refused forms between legal requests of the  5.2, 9.1
+                                   min                same IDs: DECERR or SLVERR, a log entry with ID,
+                                                      partition and address, and order kept
+``ar_aw_same_cycle``               default            a read and a write of one line taken in one cycle,    5.4
+                                                      the read first
+``first_cycle_access``             default            requests offered from reset, accepted within SETS +   11
+                                   min                14 cycles of release, and again after a reset of an
+                                   max                idle slice
+``reset_mid_traffic``              default (1, 2)     a reset of 1 to 6 cycles in random traffic, then the  11
+                                   min                init walk, new traffic and the memory check
+                                   mid
+                                   max
+``hit_latency``                    default            an idle read hit: AR handshake to the first R beat,   13
+                                                      at most 10 cycles
+``miss_latency``                   default            an idle read miss: AR handshake to the memory AR, at  13
+                                                      most 7 cycles
+``walk_meets_alloc``               default            a CLEAN walk over full dirty sets while allocating    7.4, 8.2
+                                   min                reads choose victims in them
+                                   mid
+                                   max
+``walk_clean_hit``                 default            reads hit dirty lines 0 to 15 cycles behind a CLEAN   7.4, 8.2
+                                   min                walk
+``part_limit_invalid``             default            a partition at its limit replaces its own lines and   7.1, 7.2
+                                   min                leaves invalid ways to another partition
+``part_lower_traffic``             default            the way mask and limit of a partition lowered under   7.1, 7.3
+                                   min                traffic: its occupancy never rises at the limit,
+                                                      falls, and its lines in the kept ways stay
+``part_disable_flush``             default            a partition disabled and flushed by a partition       7.1, 8.1
+                                   min                CLEAN_INVAL while another partition hits its lines,
+                                                      empty after a second flush, memory up to date
+``walk_kinds``                     default            each kind of walk, of the slice and of one            8.1 to 8.3
+                                   min                partition, over clean and dirty lines of two
+                                                      partitions: write-backs, memory, occupancy and later
+                                                      hits against the model
+``walk_back_to_back``              default            commands refused while a walk runs leave              8.1, 9.2, 14
+                                   min                ``MAINT_STATUS`` alone, the ``WALK_DONE`` interrupt,
+                                                      and a command accepted as soon as the previous walk
+                                                      ends
+``walk_inval_write_miss``          default            a CLEAN_INVAL walk meets full-line write misses into  8.2, 12
+                                   min                the sets it empties, at six offsets
+``walk_clean_evict_read``          default            a line cleaned by a walk is evicted clean and read    8.2, 10
+                                   min                again while the walk write-back may still lack its B
+``walk_failed_fill``               default            walks of every kind meet allocating reads whose       6.3, 8.2,
+                                   min                fills fail: log entries and the ``LOGGED`` interrupt  9.1
+``walk_reset``                     default            a reset during a CLEAN_INVAL walk: init within SETS   8.3, 11
+                                   min                + 40 cycles, registers at reset values, no line kept
+``walk_write_flood``               default            a CLEAN of a clean slice under full-rate full-line    8.4
+                                   min                writes to one set, memory taking one W beat every 2
+                                                      cycles and giving B within 20 cycles: the walk ends
+                                                      within the bound T, printed as ``WALK_FLOOD_CYCLES``
+``log_full``                       default            eleven refusals into a log of 8: count and lost       9.1, 9.2
+                                   min                count, pop order, ``LOGGED`` and ``LOST``, interrupt
+                                                      enables, lost count clear
+``throughput_hit``                 default            a 2:1 mix of whole-line reads and writes from four    13
+                                                      IDs over a warmed footprint of half the capacity,
+                                                      40-cycle memory: R beats for at least 0.425 lines a
+                                                      cycle over 4,000 cycles, printed as
+                                                      ``HIT_THROUGHPUT``
+``throughput_miss``                default            the same mix over four times the capacity, counted    13
+                                                      once the misses equal the capacity: at least 0.425
+                                                      lines a cycle, printed as ``MISS_THROUGHPUT``
+``random_mix``                     default (1, 2, 3)  1,500 random requests over three hot sets of WAYS +   5 to 7, 10
+                                   min (1, 2)         4 lines and 24 lines spread wide, a random partition
+                                   mid                table and knobs, 2% memory errors, then 500 more
+                                   max                while the table changes
+``random_hot``                     default (1, 2)     random requests over one set of WAYS + 2 lines and 4  5.4, 12
+                                   min                more, three IDs, up to TRK_DEPTH + 8 requests live,
+                                   mid                10% refused forms and 3% memory errors
+                                   max
+``random_walks``                   default (1, 2)     random traffic with four walks of random kind and     8, 12
+                                   min (1, 2)         scope, the table changed between walks, 1% memory
+                                   mid (1, 2)         errors
+                                   max (1, 2)
+=================================  =================  ====================================================  ============
+
+4.1 Builds
+----------
+
+The build is chosen by the defines of its file list in ``rtl/slc``. The
+builds are listed below.
+
+=========  =====  ====  =======  ==========
+Build      Sets   Ways  Tracker  Partitions
+=========  =====  ====  =======  ==========
+``min``    256    4     16       2
+default    2,048  16    64       16
+``mid``    2,048  8     64       8
+``max``    4,096  16    128      32
+=========  =====  ====  =======  ==========
+
+4.2 Seed sweep
+--------------
+
+``make regress`` runs the lines of ``dv/slc/tests/regress.list`` in the
+two-state simulator, outside CI, beside the sweep of the home node. A line
+gives a range of seeds, and a failing seed that is fixed joins
+``top.list``. The sweep is listed below.
+
+=========================  =====  ========================
+Test                       Seeds  Builds
+=========================  =====  ========================
+``random_mix``             1-10   default, min, mid, max
+``reset_mid_traffic``      1-10   default, min, mid, max
+``random_hot``             1-10   default, min, mid, max
+``random_walks``           1-10   default, min, mid, max
+``part_lower_traffic``     1-10   default, min
+``walk_inval_write_miss``  1-10   min
+``walk_failed_fill``       1-10   min
+=========================  =====  ========================
+
+4.3 Measurements
+----------------
+
+``make measure`` runs the two latency tests of the slice at the default
+build with seed 1 in the four-state simulator, with the limit
+``MEASURE_TIMEOUT`` (1,800 s), and prints the line each test prints. A run
+that fails or prints no figure fails the target. The same tests also run
+under ``make test`` from ``top.list``. The measured figures are listed
+below.
+
+=================  ========================  =====================================  ===============  =======
+Test               Line printed              Measured from and to                   Target           Section
+=================  ========================  =====================================  ===============  =======
+``hit_latency``    ``HIT_LATENCY <n>``       AR handshake to the first R beat of a  at most 10       13
+                                             read hit on an idle slice
+``miss_latency``   ``MISS_LATENCY <n>``      AR handshake to the memory AR of a     at most 7        13
+                                             read miss on an idle slice
+=================  ========================  =====================================  ===============  =======
+
+The throughput tests and ``walk_write_flood`` also print their figures
+(``HIT_THROUGHPUT``, ``MISS_THROUGHPUT`` and ``WALK_FLOOD_CYCLES``) and fail
+when their targets are missed, but ``make measure`` does not collect them.
+
+4.4 Known failures
+------------------
+
+``dv/slc/tests/known_fail.list`` names the runs that are known to fail, with
+the reason, and a test summary counts them apart from other failures. A test
+name covers all its runs, and ``name.build.seed`` one run. The list names
+``random_hot.max.1``, in which a victim write-back lacks the bytes of a
+partial write that hit the line and had its B.
