@@ -389,6 +389,13 @@ vl_build = $(call model_build,env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
              timeout --kill-after=10 $(VL_BUILD_TIMEOUT) $(VERILATOR) \
              $(VL_TEST_FLAGS) --top-module $1 -Mdir $(@:.model=.obj) -o $1 $2,$3)
 
+# The home node's max model in Verilator takes most of the build limit, so
+# when a run wants it, the slice's models start only after it, to leave it
+# the machine.
+VL_TOP_MAX_RUNS := $(foreach result,$(TOP_RESULTS),$(if $(and \
+                     $(findstring /verilator/top/,$(result)),$(findstring .max.,$(result))),$(result)))
+SLC_AFTER       := $(if $(VL_TOP_MAX_RUNS),$(VL_DIR)/top/max.model)
+
 # Parts of a top-level run, for the recipes below
 top_name  = $(call run_test_name,$*)
 top_build = $(call run_build,$*)
@@ -424,7 +431,7 @@ $(VL_DIR)/unit/%.model: FORCE
 $(VL_DIR)/top/%.model: FORCE
 	$(vl_top_build)
 
-$(VL_DIR)/slc/%.model: FORCE
+$(VL_DIR)/slc/%.model: FORCE | $(SLC_AFTER)
 	$(vl_slc_build)
 
 .SECONDEXPANSION:
@@ -452,7 +459,7 @@ $(FS_DIR)/unit/%.model: FORCE
 $(FS_DIR)/top/%.model: FORCE
 	$(call fs_build,$(TOP_TB),$(call build_defines,$*) -f $(TOP_TB_LIST))
 
-$(FS_DIR)/slc/%.model: FORCE
+$(FS_DIR)/slc/%.model: FORCE | $(SLC_AFTER)
 	$(call fs_build,$(SLC_TB),$(call slc_build_defines,$*) -f $(SLC_TB_LIST))
 
 $(FS_DIR)/unit/%.result: $(FS_DIR)/unit/%.model FORCE
