@@ -30,13 +30,12 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        under load, and the default build is covered by the
        ``leave_walk_*`` cases with one placement each.
    * - Hold repair cost
-     - The layout meets hold only after 100,522 hold buffers, and its hold
-       slack at the fast corner is 0.5 ps (``make pnr``). Most buffers sit on
-       the D input of registers whose fastest hold path is their own output
-       through the enable mux, because the 50 ps clock uncertainty of
-       ``syn/cghn.sdc`` applies to hold as well as to setup. A hold
-       uncertainty of its own would remove most of them, but its value is a
-       sign-off choice that no document makes.
+     - Setup and hold have their own clock uncertainty in ``syn/cghn.sdc``
+       (50 ps and 10 ps), and the layout meets hold after 52,568 hold
+       buffers, against 100,522 with one uncertainty of 50 ps, with 20.8 ps
+       of hold slack at the fast corner (``make pnr``). Where the remaining
+       buffers sit, and whether the port minimum delays or the repair margin
+       of 20 ps cause them, was not looked into.
    * - Seed sweep
      - ``make regress`` in the four-state simulator on the present RTL
        passed 80 of 80 runs at the min build, 90 of 90 at the default build

@@ -5,7 +5,9 @@ SoC, written in SystemVerilog. It is the point of coherence for one quarter of
 physical memory. It keeps a snoop filter of 16,384 entries (2,048 sets by 8
 ways) with presence vectors and MOESI owner tracking for six clusters, holds
 64 transactions in flight on 64-byte lines, and reaches memory through a
-256-bit AXI4 master. Registers sit on APB.
+256-bit AXI4 master. Registers sit on APB. The repository also holds the
+system cache slice, a block of its own that sits below the home nodes
+([System cache slice](#system-cache-slice)).
 
 ```
           REQ SRSP WDAT (x N clusters)              SNP RSP DAT (x N clusters)
@@ -75,11 +77,13 @@ ways) with presence vectors and MOESI owner tracking for six clusters, holds
 
 ## Build and test
 
-The test command is `make ci`. It runs lint (Verilator and slang on the
-default, min, mid and max builds), the synthesis elaboration check, the formal
-proofs, the mutants marked for CI, every unit and top-level test in both
-simulators, and the coverage report. Known failures, listed with their
-reason in `dv/tests/known_fail.list`, are reported without failing the run.
+The test command is `make ci`. For both blocks it runs lint (Verilator and
+slang on the default, min, mid and max builds), the synthesis elaboration
+check, the mutants marked for CI and every unit and top-level test in both
+simulators. For the home node it also runs the formal proofs and the
+coverage report. Known failures, listed with their reason in
+`dv/tests/known_fail.list` and `dv/slc/tests/known_fail.list`, are reported
+without failing the run. `TEST=slc:NAME` picks a test of the slice alone.
 The tool set-up and the commands of the simulator, synthesis, the router and
 the equivalence checker are in `tools/` (see `tools/README.rst`).
 
@@ -90,10 +94,12 @@ the equivalence checker are in `tools/` (see `tools/README.rst`).
 | `make test` | unit and top-level tests in both simulators |
 | `make formal` | small-size proofs of the properties in `formal/` |
 | `make mutants` | the mutant table `dv/mutants.tsv`, one run a row |
+| `make mutants-slc` | the slice's mutant table `dv/slc/mutants.tsv`, one run a row |
 | `make coverage` | line, branch and cover-point coverage |
 | `make measure` | the measured targets below, with a limit of its own |
 | `make regress` | the random tests on ten seeds and more at every build, outside CI |
 | `make synth` | synthesis and timing of the full-size design |
+| `make synth-slc` | synthesis and timing of the slice at its default build |
 | `make pnr` | synthesis, place and route and equivalence, outside CI |
 | `make gates` | the layout build's synthesized netlist from unknown state through reset and one test |
 | `make model` | the protocol models, outside CI |
@@ -133,8 +139,9 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
 | Worst setup slack at 333 MHz, slow corner | 0 ps or more | +43.0 ps | `make synth` |
 | Cells at the default build | | 276,588 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 533.8 ps and 1,220.9 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 48.5 ps and 0.5 ps | `make pnr` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 872.1 ps and 1,363.0 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 56.6 ps and 20.8 ps | `make pnr` |
+| Layout, 16-entry tracker: hold buffers | | 52,568 | `make pnr` |
 | Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
@@ -145,9 +152,13 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 
 The proof of the synthesized netlist takes the reset synchronizer apart: it
 is proved alone, and the design is proved with it and the RAM macros as
-boxes compared at their pins. The layout meets hold after 100,522 hold
-buffers, and its hold slack at the fast corner is 0.5 ps (see the known
-issues).
+boxes compared at their pins. The SDC gives setup and hold their own clock
+uncertainty (50 ps and 10 ps), so the layout meets hold after 52,568 hold
+buffers, where one uncertainty of 50 ps took 100,522. In that run the proof
+of the synthesized netlist ran out of its wall budget of 1,500 s under a
+machine load of about 80, and `make pnr-lec` then proved both netlists of
+the same layout with a budget of 3,600 s (`LEC_WALL_SECONDS`). `make gates`
+passed on that netlist.
 
 `make regress` ran in the four-state simulator on the present RTL: 80 of 80
 runs at the min build, 90 of 90 at the default build and 90 of 90 at the
@@ -161,8 +172,105 @@ snoop engine, fence, response and arbiter changes, and the min build's
 40 of 40 after each of those changes. The failure, `fault_recoverable` at
 the max build, seed 6, is listed. `doc/known_issues.rst` gives the details.
 
-`make ci` on a clean clone of the present main with an empty home folder
-took 28 minutes on the 8-core machine. Lint, elaboration and the formal
-proofs were clean, and 622 test runs passed, with `stale_bits_stress` in
-both simulators as the two known failures. Of the 54 mutant rows, 52 are run
-in CI, m49 is proved equivalent and m45 survives (see the known issues).
+`make ci` on a clean clone with an empty home folder, run once with the
+slice added, passed lint and elaboration of both blocks at every build,
+every run of the slice in both simulators (202 runs, 101 in each), the
+home node's runs in the four-state simulator and at the min, default and
+mid builds in Verilator, the home node's 52 mutants marked for CI and the
+slice's 20. It
+failed on the home node's max build in Verilator, whose model passed the
+2,400 s build limit while the slice's four models were built beside it, so
+that build's runs could not run. The Makefile now starts the slice's models
+only after that model, and `make ci` was not run again after the change.
+On the release's own run the whole check took 28 minutes; with the slice it
+is expected to take longer, by the slice's runs.
+
+## System cache slice
+
+The system cache slice is a memory-side, write-back cache for one quarter
+of physical memory, below the home nodes and usable without them. It takes
+reads and writes of 64-byte lines on a 256-bit AXI4 slave port, keeps them
+in a set-associative array of SRAM macros (2,048 sets by 16 ways, 2 MiB, at
+the default build) and reaches memory through a 256-bit AXI4 master. Every
+request names a partition on its AXI user bits, and software gives each
+partition its ways, a capacity limit and an allocation policy. Registers
+sit on APB. Its top is `cghn_slc_top`, and its RTL, lists and checkers are
+in `rtl/slc/`, its testbench and tests in `dv/slc/`, its documents in
+`doc/slc/` and its constraints in `syn/slc/`.
+
+```
+   AR AW W (upstream AXI4)                        R B (upstream AXI4)
+        |                                                ^
+        v                                                |
+  +-----------+    +-------------+    +--------------+   |
+  |  ingress  |--->| transaction |--->|   response   |---+
+  |           |    |   tracker   |    |    return    |
+  +-----+-----+    +--+-------+--+    +------+-------+
+        | W beats     | ops   ^ results       | beats
+        v             v       |               |
+  +-----------+    +----------+--+    +-------+------+
+  |   line    |<-->| tag pipeline|--->|  data array  |
+  |  buffer   |    |  4 banks    |    |   4 banks    |
+  +-----+-----+    +------+------+    +--------------+
+        |                 ^ walk ops
+        v                 |
+  +-----------+    +------+------+
+  |  memory   |    | maintenance |<-- registers (APB), interrupt
+  |   port    |    |   walks     |
+  +-----+-----+    +-------------+
+        v
+   downstream AXI4 master
+```
+
+Features:
+
+- Sets 256 to 4,096, ways 4 to 16, tracker entries 16 to 128 and
+  partitions 2 to 32 by parameter, built and tested at the default, min,
+  mid and max builds.
+- Read and write hits, allocating and non-allocating misses, full-line and
+  partial writes (read-merge-write on a hit, a write with strobes to memory
+  on a miss), dirty victims through eight write-back slots, and failed
+  fills that keep their way until it is invalidated.
+- Per-line order by a line-hazard CAM and wait chains, per-ID order of R
+  and B, and an outstanding-write table of 16 entries that holds a read or
+  write of a line until the B of an earlier write of that line.
+- A tag pipeline of four one-port banks with a bypass for back-to-back ops
+  on one set, way locks, and a victim choice in one step with the partition
+  limit checked first and 2-bit re-reference values.
+- Partitions with enable, read and write allocation, way mask, capacity
+  limit, occupancy and hit and miss counters.
+- Clean, clean-invalidate and invalidate walks of the slice or of one
+  partition, bounded under traffic, and the init walk after reset.
+- Refused AXI forms answered with SLVERR or DECERR after their write data,
+  a syndrome log of eight entries with a lost count, and an interrupt.
+
+| Document | Contents |
+| --- | --- |
+| `doc/slc/interface.rst` | ports, accepted forms, order, partitions, walks, errors, reset, requests that meet |
+| `doc/slc/interface_registers.rst` | register map and fields |
+| `doc/slc/microarchitecture.rst` | units, pipeline, tag pipeline, tracker, data path |
+| `doc/slc/protocol_model.rst` | the per-line order model and its findings |
+| `doc/slc/design_review.rst` | review findings and faults found while building, with their tests |
+| `doc/slc/test_plan.rst` | testbench, reference model, checkers and tests |
+| `doc/slc/known_issues.rst` | open failures, missed targets and checks not yet made |
+| `include/cghn_slc_regs.h` | register offsets and fields for software |
+
+Each figure below names the make target that measured it, on the present
+RTL (seed 1 for the simulations). `make measure` runs the slice's four
+figures in the four-state simulator after the home node's. The runs of
+`dv/slc/tests/regress.list` run only under `make regress`.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Read hit latency, AR handshake to the first R beat, idle | within 10 cycles | 9 cycles | `make measure` (`hit_latency`) |
+| Read miss latency, AR handshake to the downstream AR, idle | within 7 cycles | 6 cycles | `make measure` (`miss_latency`) |
+| Hit throughput, 2:1 mix of whole lines, four IDs, warmed footprint that fits | 0.425 lines per cycle on R | 0.498 | `make measure` (`throughput_hit`) |
+| Miss throughput, the same mix over four times the slice, 40-cycle memory | 0.425 lines per cycle on R | 0.452 | `make measure` (`throughput_miss`) |
+| Slice clean under a full-rate write flood over one set, W at half rate | 68,436 cycles (interface section 8.4) | 8,724 cycles | `make test` (`walk_write_flood`) |
+| Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -348.9 ps (missed, see the known issues) | `make synth-slc` |
+| Cells at the default build | | 355,114 | `make synth-slc` |
+| Mutants killed | every row marked for CI | 20 of 20 rows marked for CI, 27 of 29 in all | `make mutants-slc`, `make mutants-ci` |
+
+The slice has not been placed and routed, and its line and branch coverage
+is not measured. `doc/slc/known_issues.rst` lists these and every other
+open item.
