@@ -303,6 +303,8 @@ ORDERED_TOP  := $(foreach build,$(COST_ORDER),$(foreach result,$(TOP_RESULTS) $(
 # Verilator
 VL_DIR           := $(TEST_DIR)/verilator
 VL_BUILD_JOBS    ?= 2
+# The home node's max model is the longest build and is given more jobs.
+VL_MAX_BUILD_JOBS ?= 4
 VL_BUILD_TIMEOUT ?= 2400
 VL_UNIT_SEED     := 1
 
@@ -407,6 +409,7 @@ slc_lists = $(SLC_LIST_$(top_build)) $(SLC_TB_LIST)
 # Commands of one run
 vl_unit_build = $(call vl_build,$*,-f $(call unit_list,$*),$(call unit_list,$*))
 vl_top_build  = $(call vl_build,$(TOP_TB),$(call build_defines,$*) \
+                  $(if $(filter max,$*),--build-jobs $(VL_MAX_BUILD_JOBS)) \
                   -f $(TOP_TB_LIST),$(LIST_$*) $(TOP_TB_LIST))
 vl_unit_run   = $(VL_DIR)/unit/$*.obj/$* +seed=$(VL_UNIT_SEED) \
                   $(call vl_run_flags,$(VL_UNIT_SEED),unit.$*)

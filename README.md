@@ -181,7 +181,8 @@ slice's 20. It
 failed on the home node's max build in Verilator, whose model passed the
 2,400 s build limit while the slice's four models were built beside it, so
 that build's runs could not run. The Makefile now starts the slice's models
-only after that model, and `make ci` was not run again after the change.
+only after that model and gives that model four build jobs, and `make ci` was
+not run again after the change.
 On the release's own run the whole check took 28 minutes; with the slice it
 is expected to take longer, by the slice's runs.
 
