@@ -41,12 +41,12 @@ MACROS       := fakeram7_256x256 fakeram_512x8 fakeregfile_64x64
 MACRO_STUBS  := $(MACROS:%=syn/stubs/%.sv)
 
 # Parameter defines of a build, as its list's +define+ lines give them
-build_defines = $(if $(LIST_$1),$(shell sed -n \
-  's/^[[:space:]]*\(+define+[^[:space:]]*\).*/\1/p' $(LIST_$1) 2>/dev/null),\
-  +define+UNKNOWN_BUILD_$1)
-slc_build_defines = $(if $(SLC_LIST_$1),$(shell sed -n \
-  's/^[[:space:]]*\(+define+[^[:space:]]*\).*/\1/p' $(SLC_LIST_$1) 2>/dev/null),\
-  +define+UNKNOWN_BUILD_$1)
+# $(call list_defines,list,build)
+list_defines = $(if $1,$(shell sed -n \
+  's/^[[:space:]]*\(+define+[^[:space:]]*\).*/\1/p' $1 2>/dev/null),\
+  +define+UNKNOWN_BUILD_$2)
+build_defines     = $(call list_defines,$(LIST_$1),$1)
+slc_build_defines = $(call list_defines,$(SLC_LIST_$1),$1)
 
 # Files that the lists name, nested lists included, and that are missing
 FLIST_MISSING = awk ' \
@@ -188,41 +188,34 @@ LOG_LINES        := 40
 lint: $(LINT_TARGETS) $(SLC_LINT_TARGETS)
 	@echo "lint: every build is clean"
 
-$(LINT_TARGETS): lint-%:
+# Verilator and slang on one build of a block
+# $(call lint_build,label,top module,missing files,sources,log name)
+define lint_build
 	@mkdir -p $(LINT_DIR)
-	$(call require,lint $*,$(call build_missing,$*))
-	@sources="$(call build_defines,$*) -f $(SIM_LIST)"; \
+	$(call require,$1,$3)
+	@sources="$(strip $4)"; \
 	status=0; \
-	$(VERILATOR) $(VL_LINT_FLAGS) --top-module $(TOP) $$sources \
-	  > $(LINT_DIR)/$*.verilator.log 2>&1 || status=1; \
-	$(SLANG) $(SLANG_FLAGS) --top $(TOP) $$sources \
-	  > $(LINT_DIR)/$*.slang.log 2>&1 || status=1; \
+	$(VERILATOR) $(VL_LINT_FLAGS) --top-module $2 $$sources \
+	  > $(LINT_DIR)/$5.verilator.log 2>&1 || status=1; \
+	$(SLANG) $(SLANG_FLAGS) --top $2 $$sources \
+	  > $(LINT_DIR)/$5.slang.log 2>&1 || status=1; \
 	if [ $$status -eq 0 ]; then \
-	  echo "lint $*: clean"; \
+	  echo "$1: clean"; \
 	else \
-	  head -n $(LOG_LINES) $(LINT_DIR)/$*.verilator.log; \
-	  head -n $(LOG_LINES) $(LINT_DIR)/$*.slang.log; \
-	  echo "lint $*: FAILED, logs in $(LINT_DIR)/$*.*.log"; \
+	  head -n $(LOG_LINES) $(LINT_DIR)/$5.verilator.log; \
+	  head -n $(LOG_LINES) $(LINT_DIR)/$5.slang.log; \
+	  echo "$1: FAILED, logs in $(LINT_DIR)/$5.*.log"; \
 	  exit 1; \
 	fi
+endef
+
+$(LINT_TARGETS): lint-%:
+	$(call lint_build,lint $*,$(TOP),$(call build_missing,$*),\
+	  $(call build_defines,$*) -f $(SIM_LIST),$*)
 
 $(SLC_LINT_TARGETS): lint-slc-%:
-	@mkdir -p $(LINT_DIR)
-	$(call require,lint slc $*,$(call slc_build_missing,$*))
-	@sources="$(call slc_build_defines,$*) -f $(SLC_SIM_LIST)"; \
-	status=0; \
-	$(VERILATOR) $(VL_LINT_FLAGS) --top-module $(SLC_TOP) $$sources \
-	  > $(LINT_DIR)/slc.$*.verilator.log 2>&1 || status=1; \
-	$(SLANG) $(SLANG_FLAGS) --top $(SLC_TOP) $$sources \
-	  > $(LINT_DIR)/slc.$*.slang.log 2>&1 || status=1; \
-	if [ $$status -eq 0 ]; then \
-	  echo "lint slc $*: clean"; \
-	else \
-	  head -n $(LOG_LINES) $(LINT_DIR)/slc.$*.verilator.log; \
-	  head -n $(LOG_LINES) $(LINT_DIR)/slc.$*.slang.log; \
-	  echo "lint slc $*: FAILED, logs in $(LINT_DIR)/slc.$*.*.log"; \
-	  exit 1; \
-	fi
+	$(call lint_build,lint slc $*,$(SLC_TOP),$(call slc_build_missing,$*),\
+	  $(call slc_build_defines,$*) -f $(SLC_SIM_LIST),slc.$*)
 
 # ============================================================================
 # Tests
@@ -274,8 +267,10 @@ run_test_name = $(firstword $(subst ., ,$1))
 run_build     = $(word 2,$(subst ., ,$1))
 run_seed      = $(word 3,$(subst ., ,$1))
 
-ALL_UNIT_TESTS := $(UNIT_TESTS)
-ALL_TOP_RUNS   := $(TOP_RUNS)
+ALL_UNIT_TESTS     := $(UNIT_TESTS)
+ALL_TOP_RUNS       := $(TOP_RUNS)
+ALL_SLC_UNIT_TESTS := $(SLC_UNIT_TESTS)
+ALL_SLC_RUNS       := $(SLC_RUNS)
 
 # A name picks runs of both blocks; slc:NAME picks the slice's alone.
 ifneq ($(TEST),)
@@ -323,7 +318,7 @@ VL_OPT_GLOBAL    ?= -O1
 VL_BIG_CPP       ?= 4M
 VL_TEST_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps \
-                    -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VL_BUILD_JOBS) \
+                    -Wno-fatal -Wno-lint -Wno-style \
                     --output-groups 0 \
                     -MAKEFLAGS "OPT_FAST='\$$(if \$$(shell find \$$< -size +$(VL_BIG_CPP)),$(VL_OPT_SLOW),$(VL_OPT_FAST))' \
                     VK_PCH_I_FAST= OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT_GLOBAL)"
@@ -386,10 +381,11 @@ define model_build
 endef
 
 # Verilator runs its own make, outside this one's job slots.
-# $(call vl_build,top module,sources,lists)
+# $(call vl_build,top module,sources,lists,build jobs or nothing)
 vl_build = $(call model_build,env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
              timeout --kill-after=10 $(VL_BUILD_TIMEOUT) $(VERILATOR) \
-             $(VL_TEST_FLAGS) --top-module $1 -Mdir $(@:.model=.obj) -o $1 $2,$3)
+             $(VL_TEST_FLAGS) --build-jobs $(or $(strip $4),$(VL_BUILD_JOBS)) \
+             --top-module $1 -Mdir $(@:.model=.obj) -o $1 $2,$3)
 
 # The home node's max model in Verilator takes most of the build limit, so
 # when a run wants it, the slice's models start only after it, to leave it
@@ -409,8 +405,8 @@ slc_lists = $(SLC_LIST_$(top_build)) $(SLC_TB_LIST)
 # Commands of one run
 vl_unit_build = $(call vl_build,$*,-f $(call unit_list,$*),$(call unit_list,$*))
 vl_top_build  = $(call vl_build,$(TOP_TB),$(call build_defines,$*) \
-                  $(if $(filter max,$*),--build-jobs $(VL_MAX_BUILD_JOBS)) \
-                  -f $(TOP_TB_LIST),$(LIST_$*) $(TOP_TB_LIST))
+                  -f $(TOP_TB_LIST),$(LIST_$*) $(TOP_TB_LIST),\
+                  $(if $(filter max,$*),$(VL_MAX_BUILD_JOBS)))
 vl_unit_run   = $(VL_DIR)/unit/$*.obj/$* +seed=$(VL_UNIT_SEED) \
                   $(call vl_run_flags,$(VL_UNIT_SEED),unit.$*)
 vl_top_run    = $(VL_DIR)/top/$(top_build).obj/$(TOP_TB) $(top_args) \
@@ -603,35 +599,26 @@ MEASURE_TIMEOUT ?= 1800
 
 # Each run of the four-state simulator prints its figure on one line, and a
 # run that fails or prints none fails the target.
+# $(call measure_runs,runs,testbench,testbench list,block label or nothing)
+measure_runs = for run in $1; do \
+	  test=$${run%%:*}; key=$${run\#\#*:}; log=$(MEASURE_DIR)/$(if $4,$4.)$$test.log; \
+	  mkdir -p $(MEASURE_DIR)/cache.$(if $4,$4.)$$test; \
+	  if timeout $(MEASURE_TIMEOUT) $(call SIM_RUN,$2,-f $3 \
+	      +test=$$test +seed=1,1,$(MEASURE_DIR)/cache.$(if $4,$4.)$$test) > $$log 2>&1 \
+	      && grep -q 'TEST PASSED' $$log && grep -q "^$$key" $$log; then \
+	    echo "measure: $(if $4,$4 )$$(grep -m1 "^$$key" $$log)"; \
+	  else \
+	    echo "measure: FAILED $(if $4,$4 )$$test, see $$log"; \
+	    grep -m1 "^$$key" $$log || true; \
+	    status=1; \
+	  fi; \
+	done
+
 measure:
 	@mkdir -p $(MEASURE_DIR)
 	@status=0; \
-	for run in $(MEASURE_RUNS); do \
-	  test=$${run%%:*}; key=$${run##*:}; log=$(MEASURE_DIR)/$$test.log; \
-	  mkdir -p $(MEASURE_DIR)/cache.$$test; \
-	  if timeout $(MEASURE_TIMEOUT) $(call SIM_RUN,$(TOP_TB),-f $(TOP_TB_LIST) \
-	      +test=$$test +seed=1,1,$(MEASURE_DIR)/cache.$$test) > $$log 2>&1 \
-	      && grep -q 'TEST PASSED' $$log && grep -q "^$$key" $$log; then \
-	    echo "measure: $$(grep -m1 "^$$key" $$log)"; \
-	  else \
-	    echo "measure: FAILED $$test, see $$log"; \
-	    grep -m1 "^$$key" $$log || true; \
-	    status=1; \
-	  fi; \
-	done; \
-	for run in $(SLC_MEASURE_RUNS); do \
-	  test=$${run%%:*}; key=$${run##*:}; log=$(MEASURE_DIR)/slc.$$test.log; \
-	  mkdir -p $(MEASURE_DIR)/cache.slc.$$test; \
-	  if timeout $(MEASURE_TIMEOUT) $(call SIM_RUN,$(SLC_TB),-f $(SLC_TB_LIST) \
-	      +test=$$test +seed=1,1,$(MEASURE_DIR)/cache.slc.$$test) > $$log 2>&1 \
-	      && grep -q 'TEST PASSED' $$log && grep -q "^$$key" $$log; then \
-	    echo "measure: slc $$(grep -m1 "^$$key" $$log)"; \
-	  else \
-	    echo "measure: FAILED slc $$test, see $$log"; \
-	    grep -m1 "^$$key" $$log || true; \
-	    status=1; \
-	  fi; \
-	done; \
+	$(call measure_runs,$(MEASURE_RUNS),$(TOP_TB),$(TOP_TB_LIST),); \
+	$(call measure_runs,$(SLC_MEASURE_RUNS),$(SLC_TB),$(SLC_TB_LIST),slc); \
 	exit $$status
 
 # ============================================================================
@@ -657,29 +644,26 @@ SLC_ELAB_TARGETS := $(BUILDS:%=elab-slc-%)
 elab: $(ELAB_TARGETS) $(SLC_ELAB_TARGETS)
 	@echo "elab: every build is clean"
 
-$(SLC_ELAB_TARGETS): elab-slc-%:
+# Synthesis lint of one build of a block
+# $(call elab_build,label,top module,list,log name)
+define elab_build
 	@mkdir -p $(ELAB_DIR)
-	$(call require,elab slc $*,$(call list_missing,$(SLC_LIST_$*)))
-	@if $(call SYN_LINT,$(SLC_TOP),-f $(SLC_LIST_$*) $(MACRO_STUBS),$(MACROS)) \
-	    > $(ELAB_DIR)/slc.$*.log 2>&1; then \
-	  echo "elab slc $*: clean"; \
+	$(call require,$1,$(call list_missing,$3))
+	@if $(call SYN_LINT,$2,-f $3 $(MACRO_STUBS),$(MACROS)) \
+	    > $(ELAB_DIR)/$4.log 2>&1; then \
+	  echo "$1: clean"; \
 	else \
-	  head -n $(LOG_LINES) $(ELAB_DIR)/slc.$*.log; \
-	  echo "elab slc $*: FAILED, log in $(ELAB_DIR)/slc.$*.log"; \
+	  head -n $(LOG_LINES) $(ELAB_DIR)/$4.log; \
+	  echo "$1: FAILED, log in $(ELAB_DIR)/$4.log"; \
 	  exit 1; \
 	fi
+endef
 
 $(ELAB_TARGETS): elab-%:
-	@mkdir -p $(ELAB_DIR)
-	$(call require,elab $*,$(call list_missing,$(LIST_$*)))
-	@if $(call SYN_LINT,$(TOP),-f $(LIST_$*) $(MACRO_STUBS),$(MACROS)) \
-	    > $(ELAB_DIR)/$*.log 2>&1; then \
-	  echo "elab $*: clean"; \
-	else \
-	  head -n $(LOG_LINES) $(ELAB_DIR)/$*.log; \
-	  echo "elab $*: FAILED, log in $(ELAB_DIR)/$*.log"; \
-	  exit 1; \
-	fi
+	$(call elab_build,elab $*,$(TOP),$(LIST_$*),$*)
+
+$(SLC_ELAB_TARGETS): elab-slc-%:
+	$(call elab_build,elab slc $*,$(SLC_TOP),$(SLC_LIST_$*),slc.$*)
 
 # ============================================================================
 # Synthesis
@@ -712,17 +696,22 @@ synth_summary = awk ' \
     printf "cells %s\narea %s um2\nworst setup slack %s ps\n", cells, area, slack; \
     exit (slack !~ /^-?[0-9.]+$$/ || slack < 0) }' $1/results.rpt
 
-synth:
-	@mkdir -p $(SYNTH_DIR)
-	$(call require,synth,$(call list_missing,$(LIST_default)) \
+# $(call synth_build,label,top module,list,folder,settings)
+define synth_build
+	@mkdir -p $4
+	$(call require,$1,$(call list_missing,$3) \
 	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS)))
-	@echo "synth: $(TOP), log in $(SYNTH_DIR)/synth.log"
-	@$(call SYN_RUN,$(SYNTH_SETTINGS)) > $(SYNTH_DIR)/synth.log 2>&1 \
-	  || { tail -n $(LOG_LINES) $(SYNTH_DIR)/synth.log; exit 1; }
-	@$(call synth_summary,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt \
-	  || { echo "synth: FAILED, negative or missing slack, see" \
-	         "$(SYNTH_DIR)/timing.rpt"; exit 1; }
-	@echo "synth: met, reports in $(SYNTH_DIR)"
+	@echo "$1: $2, log in $4/synth.log"
+	@$(call SYN_RUN,$5) > $4/synth.log 2>&1 \
+	  || { tail -n $(LOG_LINES) $4/synth.log; exit 1; }
+	@$(call synth_summary,$4) | tee $4/summary.txt \
+	  || { echo "$1: FAILED, negative or missing slack, see" \
+	         "$4/timing.rpt"; exit 1; }
+	@echo "$1: met, reports in $4"
+endef
+
+synth:
+	$(call synth_build,synth,$(TOP),$(LIST_default),$(SYNTH_DIR),$(SYNTH_SETTINGS))
 
 # The system cache slice at its default build, from its own constraints
 SLC_SYNTH_DIR := build/synth_slc
@@ -732,16 +721,8 @@ SLC_SYNTH_SETTINGS = top=$(SLC_TOP) flist=$(SLC_LIST_default) sdc=syn/slc/cghn_s
                      'sources=$(MACRO_STUBS)'
 
 synth-slc:
-	@mkdir -p $(SLC_SYNTH_DIR)
-	$(call require,synth-slc,$(call list_missing,$(SLC_LIST_default)) \
-	  $(filter-out $(wildcard $(SYNTH_LIBS)),$(SYNTH_LIBS)))
-	@echo "synth-slc: $(SLC_TOP), log in $(SLC_SYNTH_DIR)/synth.log"
-	@$(call SYN_RUN,$(SLC_SYNTH_SETTINGS)) > $(SLC_SYNTH_DIR)/synth.log 2>&1 \
-	  || { tail -n $(LOG_LINES) $(SLC_SYNTH_DIR)/synth.log; exit 1; }
-	@$(call synth_summary,$(SLC_SYNTH_DIR)) | tee $(SLC_SYNTH_DIR)/summary.txt \
-	  || { echo "synth-slc: FAILED, negative or missing slack, see" \
-	         "$(SLC_SYNTH_DIR)/timing.rpt"; exit 1; }
-	@echo "synth-slc: met, reports in $(SLC_SYNTH_DIR)"
+	$(call synth_build,synth-slc,$(SLC_TOP),$(SLC_LIST_default),$(SLC_SYNTH_DIR),\
+	  $(SLC_SYNTH_SETTINGS))
 
 # ============================================================================
 # Layout
@@ -919,9 +900,9 @@ mutant_tests = $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 \
 
 # Unit testbenches and top-level runs of each block, whatever TEST picks
 mutant_units_home := $(ALL_UNIT_TESTS)
-mutant_units_slc  := $(basename $(notdir $(SLC_UNIT_LISTS)))
+mutant_units_slc  := $(ALL_SLC_UNIT_TESTS)
 mutant_runs_home  := $(ALL_TOP_RUNS)
-mutant_runs_slc   := $(call list_runs,$(SLC_TESTS))
+mutant_runs_slc   := $(ALL_SLC_RUNS)
 mutant_kind_home  := top
 mutant_kind_slc   := slc
 
