@@ -3,10 +3,11 @@
 // ============================================================================
 
 // The prefix pick has no clock, so its checkers are bound into the arbiter
-// that holds it and sample on the arbiter's clock. An arbiter of up to 16
-// requesters takes the increment pick, and there the check holds trivially.
+// that holds it and sample on the arbiter's clock. An arbiter of up to
+// NARROW_MAX requesters takes the increment pick and is not checked.
 bind cghn_rr_arb cghn_first_one_prefix_chk #(
-    .N(N)
+    .N      (N),
+    .CHECKED(N > NARROW_MAX)
 ) u_masked_prefix_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -17,7 +18,8 @@ bind cghn_rr_arb cghn_first_one_prefix_chk #(
 );
 
 bind cghn_rr_arb cghn_first_one_prefix_chk #(
-    .N(N)
+    .N      (N),
+    .CHECKED(N > NARROW_MAX)
 ) u_unmasked_prefix_chk (
     .clk         (clk),
     .rst_n       (rst_n),
