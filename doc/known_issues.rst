@@ -140,8 +140,9 @@ named.
      - ``cghn_first_one_prefix_chk`` holds the prefix pick to the increment
        pick with the properties of the formal proof, as concurrent
        assertions on the clock of the unit that holds the pick. It is bound
-       to both picks of every round-robin arbiter and to the snoop engine's
-       expiring-entry pick, and runs in the top-level tests and in
+       to both picks of every round-robin arbiter over more than 16
+       requesters, the ones that take the prefix pick, and to the snoop
+       engine's expiring-entry pick, and runs in the top-level tests and in
        ``tb_cghn_snoop``.
    * - Poisoned entries can fill a set
      - The lost-line table (``case_poison_full_set``, ``lost_readout``,
