@@ -310,8 +310,11 @@ VL_UNIT_SEED     := 1
 # unoptimised to keep the build short, and so does any file past VL_BIG_CPP:
 # the test sequences of the top-level testbench form one coroutine of 8 to
 # 10 MB, which takes the compiler over 20 minutes at -O1 and runs rarely.
-# Files are compiled one by one so that the size test sees each of them, and
-# such a file cannot take the optimised header image.
+# Files are compiled one by one so that the size test sees each of them.
+# Every other file takes the precompiled header of its level, because the
+# model's class header reaches 6 MB at the max build and parsing it again
+# costs a small file ten times its own compile. A file past VL_BIG_CPP
+# cannot take the -O1 image, so it reads the header as text.
 VL_OPT_FAST      ?= -O1
 VL_OPT_SLOW      ?= -O0
 VL_OPT_GLOBAL    ?= -O1
@@ -321,7 +324,8 @@ VL_TEST_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
                     -Wno-fatal -Wno-lint -Wno-style \
                     --output-groups 0 \
                     -MAKEFLAGS "OPT_FAST='\$$(if \$$(shell find \$$< -size +$(VL_BIG_CPP)),$(VL_OPT_SLOW),$(VL_OPT_FAST))' \
-                    VK_PCH_I_FAST= OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT_GLOBAL)"
+                    VK_PCH_I_FAST='\$$(if \$$(shell find \$$< -size +$(VL_BIG_CPP)),,-include \$$(VK_PCH_H).fast)' \
+                    OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT_GLOBAL)"
 
 vl_run_flags      = +verilator+seed+$1 +verilator+rand+reset+2 \
                     +verilator+coverage+file+$(VL_DIR)/coverage/$2.dat
