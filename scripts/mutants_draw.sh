@@ -199,9 +199,11 @@ if [ -n "${MUTANT_CHANGES:-}" ]; then
   mv "$work/candidates.changed" "$work/candidates"
 fi
 
-# Lines already in the table are not drawn again.
-awk -F'\t' 'NR == FNR { if ($1 !~ /^(#|id$)/) seen[$2 "\t" $3] = 1; next }
-            !(($1 "\t" $2) in seen)' "$table" "$work/candidates" \
+# Lines already in the table are not drawn again, at their drawn number or,
+# for a row whose line has moved since, by the text that the row holds.
+awk -F'\t' 'NR == FNR { if ($1 !~ /^(#|id$)/) { seen[$2 "\t" $3] = 1; held[$2 "\t" $4] = 1 }
+                         next }
+            !(($1 "\t" $2) in seen) && !(($1 "\t" $4) in held)' "$table" "$work/candidates" \
   > "$work/fresh"
 
 # ============================================================================
@@ -273,12 +275,23 @@ random_bytes() {
     < /dev/zero 2> /dev/null
 }
 
+# Half of the count comes from control lines. The rest comes from every line
+# left, control or not, unless MUTANT_REST=other keeps it to the other lines,
+# which an added draw needs to restore the balance of a table.
+rest=${MUTANT_REST:-all}
+case $rest in
+  all) rest_kind='$3 == 0 || $3 == 1' ;;
+  other) rest_kind='$3 == 0' ;;
+  *) echo "mutants_draw: MUTANT_REST is all or other, not $rest" >&2; exit 1 ;;
+esac
+
 control_count=$(( count / 2 ))
 awk -F'\t' '$3 == 1' "$work/fresh" \
   | shuf -n "$control_count" --random-source=<(random_bytes control) \
   > "$work/drawn"
 other_count=$(( count - $(wc -l < "$work/drawn") ))
 grep -v -x -F -f "$work/drawn" "$work/fresh" \
+  | awk -F'\t' "$rest_kind" \
   | shuf -n "$other_count" --random-source=<(random_bytes other) \
   >> "$work/drawn" || true
 
