@@ -390,8 +390,8 @@ vl_build = $(call model_build,env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 # The home node's max model in Verilator takes most of the build limit, so
 # when a run wants it, the slice's models start only after it, to leave it
 # the machine.
-VL_TOP_MAX_RUNS := $(foreach result,$(TOP_RESULTS),$(if $(and \
-                     $(findstring /verilator/top/,$(result)),$(findstring .max.,$(result))),$(result)))
+VL_TOP_MAX_RUNS := $(strip $(foreach result,$(TOP_RESULTS),$(if $(and \
+                     $(findstring /verilator/top/,$(result)),$(findstring .max.,$(result))),$(result))))
 SLC_AFTER       := $(if $(VL_TOP_MAX_RUNS),$(VL_DIR)/top/max.model)
 
 # Parts of a top-level run, for the recipes below
