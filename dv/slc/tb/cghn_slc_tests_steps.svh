@@ -327,9 +327,14 @@
       rm.check_memory();
     endtask
 
+    // A run that has failed already ends without waiting for the memory port
+    // to go quiet, because a fault that keeps the port busy would otherwise
+    // hold it to the wait limit while the checkers report every cycle.
     static task pass();
-      wait_quiet();
-      check_write_backs();
+      if (rm.errors == 0) begin
+        wait_quiet();
+        check_write_backs();
+      end
       $display("STATS cycles %0d requests %0d data_checks %0d write_backs %0d mem_reads %0d mem_writes %0d",
                cycle, rm.txn_count, rm.data_checks, rm.wb_checks, rm.mem_reads_seen,
                rm.mem_writes_seen);
