@@ -62,14 +62,10 @@ it without failing.
        clean-invalidate walk alone (the slice's protocol model document,
        section 4).
    * - Mutants
-     - ``dv/slc/mutants.tsv`` holds 29 rows, because m22 did not build and
-       left the table, and no row was drawn in its place. Of the 29, 27 were
-       killed, m24 is waived as equal without a proof, and 20 rows are
-       marked for CI. The seven rows that name ``random_walks`` were killed
-       on the design before the walk changes, when that test still failed
-       on the design itself, and have not been run since, so they stay out
-       of CI. m02 is killed by ``smoke_read_miss`` only past the 300 s limit
-       of ``make mutants-ci`` and stays out of CI.
+     - ``dv/slc/mutants.tsv`` holds 30 rows, of which 18 are on control
+       lines rather than 15, because the second half of the first draw took
+       from every line left and a later draw only adds rows. Row m24 is
+       waived as equal, and no equivalence proof of it was run.
    * - ``random_hot`` at the max build, seed 1
      - Its failure was the reference model's (row B1 in section 2 of the
        slice's review), and the model is fixed. It passes in the four-state simulator and stays listed until

@@ -291,7 +291,8 @@ lock checks.
 simulators, the two-state one and the four-state one, beside the unit
 testbenches. A line names the test, the seed and the build, and a missing
 build is the default one. Most tests end with a CLEAN walk of the whole
-slice and compare memory with the model. The tests are listed below with
+slice and compare memory with the model. A run that has already failed
+skips the final wait for a quiet memory port and ends at once. The tests are listed below with
 their runs, each named by build with its seeds where they are not just seed
 1, and with the section of the interface specification that each covers.
 
@@ -493,3 +494,57 @@ the reason, and a test summary counts them apart from other failures. A test
 name covers all its runs, and ``name.build.seed`` one run. The list names
 ``random_hot.max.1``, in which a victim write-back lacks the bytes of a
 partial write that hit the line and had its B.
+
+5 Mutants
+=========
+
+``dv/slc/mutants.tsv`` holds 30 one-line faults in the slice's units, each
+with the old and new text of its line and the test that must catch it.
+``scripts/mutants_draw.sh`` draws the lines with ``shuf`` and picks each
+fault from a fixed list of operators, and a later draw only adds rows.
+``scripts/mutant_run.sh`` applies one row to a copy of ``rtl/`` and runs its
+test, at every seed and build of ``top.list``, in the four-state simulator.
+A row is killed when a run of its test fails with an exit code or without
+its pass line. A build error or a time-out is no kill, and the cycle
+watchdog of the testbench is one. The table's header records how each row
+was drawn and against which design it was run.
+
+The targets are listed below. Each first runs the tests that its rows name
+on the design itself and stops if one of them fails, and each run is limited
+by ``TEST_TIMEOUT`` (300 s).
+
+========================  =========================================================
+Target                    Rows
+========================  =========================================================
+``make mutants-slc``      every row, with its result written back to the table
+``make mutants-ci-slc``   the rows marked ``ci``, also run by ``make mutants-ci``
+========================  =========================================================
+
+Eighteen rows are on control lines and twelve on other lines. Row m24 is
+waived as equal without a proof, and the other 29 are marked for CI. The
+rows of each unit and the tests that they name are listed below.
+
+================  ===========================  ===================================
+Unit              Rows                         Tests
+================  ===========================  ===================================
+Ingress           m11, m12, m20                ``random_mix``
+Tracker           m04, m14, m16, m17, m30      ``tb_cghn_slc_tracker``
+Tag pipeline      m01, m03, m13, m18, m23,     ``tb_cghn_slc_tag``
+                  m24, m26, m29
+Data array        m07, m28                     ``smoke_read_hit``, ``random_mix``
+Memory port       m02, m06, m09, m10, m21,     ``smoke_read_hit``,
+                  m25                          ``table_write_part_miss``,
+                                               ``random_mix``, ``same_line_wb_miss``
+Response return   m05, m15, m31                ``smoke_read_hit``
+Maintenance       m27                          ``smoke_read_hit``
+Registers         m08, m19                     ``table_read_miss_noalloc``,
+                                               ``registers``
+================  ===========================  ===================================
+
+``make -j2 mutants-ci-slc SIMS=fourstate`` ran the 29 rows marked for CI at
+commit a0b0c75. The 20 runs of their tests passed on the design first, and
+every row was killed (``mutants slc: 29 killed, 0 waived, 0 not killed``),
+the longest mutant run taking 55 s. Rows m07 and m10 are caught only by the
+bound checkers, whose errors fail ``smoke_read_hit`` while the reference
+model sees correct data. ``make mutants-slc`` was not run on this design,
+and m24 was not run again.

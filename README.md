@@ -270,7 +270,7 @@ figures in the four-state simulator after the home node's. The runs of
 | Slice clean under a full-rate write flood over one set, W at half rate | 68,436 cycles (interface section 8.4) | 8,724 cycles | `make test` (`walk_write_flood`) |
 | Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -348.9 ps (missed, see the known issues) | `make synth-slc` |
 | Cells at the default build | | 355,114 | `make synth-slc` |
-| Mutants killed | every row marked for CI | 20 of 20 rows marked for CI, 27 of 29 in all | `make mutants-slc`, `make mutants-ci` |
+| Mutants killed | every row marked for CI | 29 of 29 rows marked for CI, 29 of 30 in all (m24 waived) | `make mutants-ci-slc` |
 
 The slice has not been placed and routed, and its line and branch coverage
 is not measured. `doc/slc/known_issues.rst` lists these and every other
