@@ -123,9 +123,16 @@ ci:
 	status=0; \
 	$(MAKE) --keep-going lint elab formal test \
 	  $(if $(call mutant_rows,ci),mutants-ci) 2>&1 | tee build/ci_test.log || status=1; \
-	if ! $(MAKE) coverage-report; then \
+	if ! $(MAKE) coverage-report-home; then \
 	  if $(KNOWN_NAMES) | grep -qx coverage; then \
 	    echo "coverage: below target, listed in $(KNOWN_FAIL) as a known issue"; \
+	  else \
+	    status=1; \
+	  fi; \
+	fi; \
+	if ! $(MAKE) coverage-report-slc; then \
+	  if $(KNOWN_NAMES) | grep -qx slc:coverage; then \
+	    echo "coverage slc: below target, listed in $(SLC_KNOWN_FAIL) as a known issue"; \
 	  else \
 	    status=1; \
 	  fi; \
@@ -544,44 +551,75 @@ VERILATOR_COVERAGE := verilator_coverage
 COVERAGE_RESULTS   := $(UNIT_TESTS:%=$(VL_DIR)/unit/%.result) \
                       $(TOP_RUNS:%=$(VL_DIR)/top/%.result)
 
+# The slice is scored on its own files, runs and waivers. Its test plan
+# lists no cover points.
+SLC_COVERAGE_DIR     := $(COVERAGE_DIR)/slc
+SLC_COVERAGE_WAIVERS := dv/slc/coverage_waivers.txt
+SLC_COVERAGE_SOURCES  = $(filter-out rtl/slc/assert/%,$(filter rtl/slc/%.sv,\
+                          $(shell sed 's://.*::' $(SLC_LIST_default) 2>/dev/null)))
+SLC_COVERAGE_RESULTS := $(SLC_UNIT_TESTS:%=$(VL_DIR)/unit/%.result) \
+                        $(SLC_RUNS:%=$(VL_DIR)/slc/%.result)
+
+.PHONY: coverage-report-home coverage-report-slc
+
 # Only passing runs count. The data of each run is named after its result.
 coverage:
-	@rm -rf $(VL_DIR)/coverage $(COVERAGE_DIR) $(COVERAGE_RESULTS)
+	@rm -rf $(VL_DIR)/coverage $(COVERAGE_DIR) $(COVERAGE_RESULTS) $(SLC_COVERAGE_RESULTS)
 	@status=0; \
 	$(MAKE) test SIMS=verilator || status=1; \
 	$(MAKE) coverage-report || status=1; \
 	exit $$status
 
-# Merge and score the data that the last test run left
+# Both blocks are scored even when the first misses. The home node goes
+# first, because its folder holds the slice's.
 coverage-report:
-	@rm -rf $(COVERAGE_DIR)
-	@mkdir -p $(COVERAGE_DIR)
 	@status=0; \
-	data=$$(cat $(COVERAGE_RESULTS) 2>/dev/null | awk -F'\t' \
+	for block in home slc; do \
+	  $(MAKE) coverage-report-$$block || status=1; \
+	done; \
+	exit $$status
+
+coverage-report-home:
+	$(call coverage_score,coverage,$(COVERAGE_DIR),$(COVERAGE_RESULTS),$(COVERAGE_WAIVERS),\
+	  $(COVERAGE_SOURCES),top,)
+
+coverage-report-slc:
+	$(call coverage_score,coverage slc,$(SLC_COVERAGE_DIR),$(SLC_COVERAGE_RESULTS),\
+	  $(SLC_COVERAGE_WAIVERS),$(SLC_COVERAGE_SOURCES),slc,--no-cover-points)
+
+# Merge and score the data that the last test run left, of one block
+# $(call coverage_score,label,folder,results,waivers,sources,kind of the
+#   top-level runs,further report options)
+define coverage_score
+	@rm -rf $2
+	@mkdir -p $2
+	@status=0; \
+	data=$$(cat $3 2>/dev/null | awk -F'\t' \
 	  '$$1 == "PASS" { print "$(VL_DIR)/coverage/" $$3 "." $$4 ".dat" }' \
 	  || true); \
 	data=$$(for file in $$data; do [ -s $$file ] && echo $$file; done || true); \
 	if [ -z "$$data" ]; then \
-	  echo "coverage: FAILED, no passing run left coverage data"; exit 1; \
+	  echo "$1: FAILED, no passing run left coverage data"; exit 1; \
 	fi; \
-	echo "coverage: $$(echo $$data | wc -w) passing runs merged"; \
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$data \
-	  > $(COVERAGE_DIR)/merge.log 2>&1 \
-	  && $(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info \
-	    $(COVERAGE_DIR)/merged.dat >> $(COVERAGE_DIR)/merge.log 2>&1 \
-	  && $(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated \
-	    $(COVERAGE_DIR)/merged.dat >> $(COVERAGE_DIR)/merge.log 2>&1 \
-	  || { cat $(COVERAGE_DIR)/merge.log; \
-	       echo "coverage: FAILED, the merge did not run"; exit 1; }; \
-	scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
-	  --waivers $(COVERAGE_WAIVERS) --target $(COVERAGE_TARGET) \
-	  --misses $(COVERAGE_DIR)/misses.txt --sources $(COVERAGE_SOURCES) \
-	  --top-runs $$(echo "$$data" | grep -c '/top\.' || true) \
-	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
+	echo "$1: $$(echo $$data | wc -w) passing runs merged"; \
+	$(VERILATOR_COVERAGE) --write $2/merged.dat $$data \
+	  > $2/merge.log 2>&1 \
+	  && $(VERILATOR_COVERAGE) --write-info $2/merged.info \
+	    $2/merged.dat >> $2/merge.log 2>&1 \
+	  && $(VERILATOR_COVERAGE) --annotate $2/annotated \
+	    $2/merged.dat >> $2/merge.log 2>&1 \
+	  || { cat $2/merge.log; \
+	       echo "$1: FAILED, the merge did not run"; exit 1; }; \
+	scripts/coverage_report.py $2/merged.dat \
+	  --waivers $(strip $4) --target $(COVERAGE_TARGET) \
+	  --misses $2/misses.txt --sources $(strip $5) $7 \
+	  --top-runs $$(echo "$$data" | grep -c '/$6\.' || true) \
+	  | tee $2/report.txt || status=1; \
 	if [ $$status -ne 0 ]; then \
-	  echo "coverage: FAILED, report in $(COVERAGE_DIR)/report.txt"; exit 1; \
+	  echo "$1: FAILED, report in $2/report.txt"; exit 1; \
 	fi; \
-	echo "coverage: met, report in $(COVERAGE_DIR)/report.txt"
+	echo "$1: met, report in $2/report.txt"
+endef
 
 # ============================================================================
 # Measured targets

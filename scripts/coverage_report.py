@@ -16,6 +16,7 @@ parser.add_argument("--sources", nargs="+", required=True)
 parser.add_argument("--target", type=float, required=True)
 parser.add_argument("--misses", required=True)
 parser.add_argument("--top-runs", type=int, required=True)
+parser.add_argument("--no-cover-points", action="store_true")
 arguments = parser.parse_args()
 
 # ----------------------------------------------------------------------------
@@ -144,17 +145,25 @@ for kind in ("line", "branch"):
           f"{arguments.target:>6.0f}%  {result}")
 
 hit = sum(1 for count in user.values() if count > 0)
-result = "pass" if user and hit == len(user) else "FAIL"
-failed |= result == "FAIL"
-print(f"{'cover points':<14} {hit:>8} {len(user):>7} {0:>7} "
-      f"{percent(hit, len(user)):>7.1f}% {100:>6}%  {result}")
-missed = [f"{name} ({path})" for (path, name), count in sorted(user.items()) if count == 0]
-for name in missed[:10]:
-    print(f"  cover point never hit: {name}")
-if len(missed) > 10:
-    print(f"  and {len(missed) - 10} more cover points never hit")
-if not user:
-    print("  no cover point was recorded")
+if arguments.no_cover_points:
+    # A block whose test plan lists no cover points must record none.
+    result = "none" if not user else "FAIL"
+    failed |= result == "FAIL"
+    print(f"{'cover points':<14} {hit:>8} {len(user):>7} {0:>7} {'-':>8} {'-':>7}  {result}")
+    for path, name in sorted(user):
+        print(f"  cover point outside the test plan: {name} ({path})")
+else:
+    result = "pass" if user and hit == len(user) else "FAIL"
+    failed |= result == "FAIL"
+    print(f"{'cover points':<14} {hit:>8} {len(user):>7} {0:>7} "
+          f"{percent(hit, len(user)):>7.1f}% {100:>6}%  {result}")
+    missed = [f"{name} ({path})" for (path, name), count in sorted(user.items()) if count == 0]
+    for name in missed[:10]:
+        print(f"  cover point never hit: {name}")
+    if len(missed) > 10:
+        print(f"  and {len(missed) - 10} more cover points never hit")
+    if not user:
+        print("  no cover point was recorded")
 
 for waiver in waivers:
     if waiver[5] == 0:
