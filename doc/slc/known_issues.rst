@@ -41,9 +41,25 @@ it without failing.
      - The slice has not been placed and routed, proved equal to its RTL or
        run as a netlist. Only ``make synth-slc`` was run.
    * - Coverage and proofs
-     - ``make coverage-report`` scores the home node's sources only, so the
-       slice's line and branch coverage is not measured, and ``make formal``
-       holds no proof of the slice.
+     - ``make coverage-report`` scores the slice apart from the home node,
+       over the files of ``rtl/slc/cghn_slc.f`` in ``rtl/slc`` (checkers
+       left out), from the passing Verilator runs of both unit testbenches
+       and of ``dv/slc/tests/top.list``. After ``make test SIMS=verilator``
+       of the slice's runs alone, in which all 101 top-level runs and both
+       unit testbenches passed, ``make coverage-report-slc`` gave 99.8% of
+       lines (568 of 569) and 99.8% of branches (423 of 424) against the
+       90% target. The three line points of two case defaults that no
+       state or op code reaches are waived in
+       ``dv/slc/coverage_waivers.txt``. Continuous assignments carry no line
+       point in Verilator, so ``cghn_slc_top.sv``, ``cghn_slc_mem.sv`` and
+       the package have none. The slice's test plan lists no cover points,
+       so none are scored, and the four-state runs give no coverage data.
+       ``make formal`` holds no proof of the slice.
+   * - Coverage points not reached
+     - Two points are reached by no run of ``make coverage-report-slc``.
+       The lost count of the syndrome log never reaches its hold value of
+       65,535, and no APB read falls on an unlisted offset of an in-range
+       partition (``0x118`` or ``0x11C`` plus ``0x20`` x P).
    * - Seed sweep
      - ``dv/slc/tests/regress.list`` was not run whole. The random tests
        ran on the seeds of ``dv/slc/tests/top.list`` and, in the four-state
