@@ -3,6 +3,7 @@ rtl/slc/assert/cghn_slc_ing_chk.sv
 rtl/slc/assert/cghn_slc_lbuf_chk.sv
 rtl/slc/assert/cghn_slc_maint_chk.sv
 rtl/slc/assert/cghn_slc_mem_chk.sv
+rtl/slc/assert/cghn_slc_mem_formal_sva.sv
 rtl/slc/assert/cghn_slc_regs_chk.sv
 rtl/slc/assert/cghn_slc_rsp_chk.sv
 rtl/slc/assert/cghn_slc_tag_chk.sv
@@ -12,3 +13,4 @@ rtl/slc/assert/cghn_slc_edge_bind.sv
 rtl/slc/assert/cghn_slc_mem_bind.sv
 rtl/slc/assert/cghn_slc_tag_bind.sv
 rtl/slc/assert/cghn_slc_tracker_bind.sv
+rtl/slc/assert/cghn_slc_formal_bind.sv
