@@ -51,3 +51,34 @@ bind cghn_slc_mem cghn_slc_mem_formal_sva u_cghn_slc_mem_formal_sva (
     .table_alloc        (u_owt.alloc_vec),
     .wbeat_load         (u_w.w_load)
 );
+
+bind cghn_slc_tracker cghn_slc_tracker_formal_sva u_cghn_slc_tracker_formal_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ing_trk_adm_valid  (ing_trk_adm_valid),
+    .ing_trk_adm_req    (ing_trk_adm_req),
+    .trk_ing_adm_ready  (trk_ing_adm_ready),
+    .trk_ing_adm_entry  (trk_ing_adm_entry),
+    .tag_trk_lock_valid (tag_trk_lock_valid),
+    .tag_trk_lock_set   (tag_trk_lock_set),
+    .trk_tag_lock_ways  (trk_tag_lock_ways),
+    .tag_res_valid_s3   (tag_res_valid_s3),
+    .tag_res_kind       (tag_res_s3.kind),
+    .tag_res_entry      (tag_res_s3.entry),
+    .tag_res_set        (tag_res_s3.set),
+    .tag_res_hit        (tag_res_s3.hit),
+    .tag_res_alloc      (tag_res_s3.alloc),
+    .tag_res_way        (tag_res_s3.way),
+    .tag_res_victim_wb  (tag_res_s3.victim_wb),
+    .tag_res_wb_slot    (tag_res_s3.wb_slot),
+    .dat_wb_done_valid  (dat_wb_done_valid),
+    .dat_wb_done_slot   (dat_wb_done_slot),
+    .trk_rsp_rvalid     (trk_rsp_rvalid),
+    .trk_rsp_bvalid     (trk_rsp_bvalid),
+    .rsp_trk_rdone_valid(rsp_trk_rdone_valid),
+    .rsp_trk_rdone_entry(rsp_trk_rdone_entry),
+    .rsp_trk_bdone_valid(rsp_trk_bdone_valid),
+    .rsp_trk_bdone_entry(rsp_trk_bdone_entry),
+    .retire_want        (retire_want),
+    .retire_grant       (retire_grant)
+);

@@ -8,6 +8,7 @@ rtl/slc/assert/cghn_slc_regs_chk.sv
 rtl/slc/assert/cghn_slc_rsp_chk.sv
 rtl/slc/assert/cghn_slc_tag_chk.sv
 rtl/slc/assert/cghn_slc_tracker_chk.sv
+rtl/slc/assert/cghn_slc_tracker_formal_sva.sv
 rtl/slc/assert/cghn_slc_ctrl_bind.sv
 rtl/slc/assert/cghn_slc_edge_bind.sv
 rtl/slc/assert/cghn_slc_mem_bind.sv
