@@ -42,8 +42,22 @@ it without failing.
        run as a netlist. Only ``make synth-slc`` was run.
    * - Coverage and proofs
      - ``make coverage-report`` scores the home node's sources only, so the
-       slice's line and branch coverage is not measured, and ``make formal``
-       holds no proof of the slice.
+       slice's line and branch coverage is not measured. ``make formal``
+       holds bounded proofs of the memory port and the tracker alone (test
+       plan, section 5), at a build below the min one and to depths of 9 to 11
+       cycles, and none of them is full. The response return, the tag
+       pipeline, the data array, the ingress and the maintenance unit have no
+       proof, so the order of R bursts of one ID at the upstream port rests on
+       the tracker proof and the response checker. The progress of a memory
+       read is not proved, because a read behind a blocked queue head waits
+       for a B while the park is full.
+   * - Slice proofs not passed under ``make formal``
+     - The four runs of ``FORMAL_JOBS=2 make formal`` made for the slice's
+       proofs ran on a machine with a load average of 40 to 80 and failed on
+       time-outs, in the slice's two proofs and in four of the home node's
+       (test plan, section 5.2). The proofs have not yet passed under the
+       target, and the target fails until a run on a machine of normal load
+       passes.
    * - Seed sweep
      - ``dv/slc/tests/regress.list`` was not run whole. The random tests
        ran on the seeds of ``dv/slc/tests/top.list`` and, in the four-state

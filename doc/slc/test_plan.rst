@@ -214,44 +214,59 @@ Every checker runs in every top-level run, and the tag and tracker checkers
 also run in their unit testbenches. Each failure prints the unit and the
 rule. The checkers are listed below.
 
-===========================  ==================================================================
-Checker                      Holds
-===========================  ==================================================================
-``cghn_slc_ing_chk``         upstream handshakes stable, nothing taken before the init walk,
-                             admission in acceptance order with the right fields and check
-                             result, refusal log entries, W beats of admitted writes only and
-                             in order, write done after the last beat
-``cghn_slc_tracker_chk``     admission only by handshake, one request op and at most one
-                             invalidate an entry, no op for a line waiter, line and ID waiters
-                             behind live older entries, no way locked twice by requests or by
-                             walks, no victim or walk write-back of a locked way, fill, response
-                             and retirement rules, walk entry credits
-``cghn_slc_tag_chk``         one op a cycle into a free bank with its credits, no request op
-                             that takes credits ahead of a waiting walk op, alternation, credit
-                             bounds, allocations inside the way mask and limit and never into a
-                             locked way, no line in two ways, result one cycle after decide,
-                             occupancy bounds
-``cghn_slc_data_chk``        at most two data ops a result, no queue overflow or empty pop,
-                             one read and one write a cycle, no read and write of one bank in a
-                             cycle, array writes in bank order and after the victim reads of
-                             their way, stalled fill held
-``cghn_slc_lbuf_chk``        one writer of an entry's line a cycle, no merge into a write-back
-                             slot, indices known
-``cghn_slc_mem_chk``         table and queue bounds, stable AXI requests, line bursts of this
-                             slice, no AR or AW while an older write of the line has no B, one
-                             AW a table entry, write-back AW after its slot is filled, W after
-                             AW with ``WLAST`` on beat 1, known R and B IDs, frees after their
-                             response
-``cghn_slc_rsp_chk``         R and B stable, only from entries shown ready, bursts not
-                             interleaved, beat halves and ``RLAST``, zero data with an error,
-                             an idle port starts a ready entry at once
-``cghn_slc_maint_chk``       init ops once each in set order, init done once every set is
-                             cleared, walk visits in order one at a time, done only after
-                             every set and the B of every walk write-back, no walk B without a
-                             write-back
-``cghn_slc_regs_chk``        no wait state, ``PSLVERR`` only and exactly for a refused
-                             maintenance command, one-cycle command, log count within depth
-===========================  ==================================================================
+===============================  ==================================================================
+Checker                          Holds
+===============================  ==================================================================
+``cghn_slc_ing_chk``             upstream handshakes stable, nothing taken before the init walk,
+                                 admission in acceptance order with the right fields and check
+                                 result, refusal log entries, W beats of admitted writes only and
+                                 in order, write done after the last beat
+``cghn_slc_tracker_chk``         admission only by handshake, one request op and at most one
+                                 invalidate an entry, no op for a line waiter, line and ID waiters
+                                 behind live older entries, no way locked twice by requests or by
+                                 walks, no victim or walk write-back of a locked way, fill, response
+                                 and retirement rules, walk entry credits
+``cghn_slc_tag_chk``             one op a cycle into a free bank with its credits, no request op
+                                 that takes credits ahead of a waiting walk op, alternation, credit
+                                 bounds, allocations inside the way mask and limit and never into a
+                                 locked way, no line in two ways, result one cycle after decide,
+                                 occupancy bounds
+``cghn_slc_data_chk``            at most two data ops a result, no queue overflow or empty pop,
+                                 one read and one write a cycle, no read and write of one bank in a
+                                 cycle, array writes in bank order and after the victim reads of
+                                 their way, stalled fill held
+``cghn_slc_lbuf_chk``            one writer of an entry's line a cycle, no merge into a write-back
+                                 slot, indices known
+``cghn_slc_mem_chk``             table and queue bounds, stable AXI requests, line bursts of this
+                                 slice, no AR or AW while an older write of the line has no B, one
+                                 AW a table entry, write-back AW after its slot is filled, W after
+                                 AW with ``WLAST`` on beat 1, known R and B IDs, frees after their
+                                 response
+``cghn_slc_rsp_chk``             R and B stable, only from entries shown ready, bursts not
+                                 interleaved, beat halves and ``RLAST``, zero data with an error,
+                                 an idle port starts a ready entry at once
+``cghn_slc_maint_chk``           init ops once each in set order, init done once every set is
+                                 cleared, walk visits in order one at a time, done only after
+                                 every set and the B of every walk write-back, no walk B without a
+                                 write-back
+``cghn_slc_regs_chk``            no wait state, ``PSLVERR`` only and exactly for a refused
+                                 maintenance command, one-cycle command, log count within depth
+``cghn_slc_mem_formal_sva``      AR on the line of its read, every R beat into the line buffer and
+                                 the read's completion with its response, no idle AW register while
+                                 a write may go, AW within 17 free cycles, W beats from their
+                                 sources in AW order, every B to the tracker, the maintenance unit
+                                 or the log
+``cghn_slc_tracker_formal_sva``  R and B of one ID and direction in admission order, retirement
+                                 within TRK_DEPTH - 1 cycles and of live entries only, lock CAM
+                                 equal to the locks in force
+===============================  ==================================================================
+
+The last two checkers hold the properties of the proofs in section 5 and are
+bound by ``rtl/slc/assert/cghn_slc_formal_bind.sv``. They run in the
+top-level tests only, not in the unit testbenches. With them bound,
+``make test-top`` has run ``smoke_write_read`` and ``random_mix`` with seed 1
+at the min and default builds in both simulators, and all eight runs passed.
+The other lines of ``top.list`` have not been run with them.
 
 3 Unit testbenches
 ==================
@@ -493,3 +508,102 @@ the reason, and a test summary counts them apart from other failures. A test
 name covers all its runs, and ``name.build.seed`` one run. The list names
 ``random_hot.max.1``, in which a victim write-back lacks the bytes of a
 partial write that hit the line and had its B.
+
+5 Proofs
+========
+
+``make formal`` runs every SymbiYosys proof in ``formal/`` at once, each
+with the limit ``FORMAL_TIMEOUT`` (280 s), and passes only when every task
+ends in PASS. The slice has two proofs, of the memory port and of the
+tracker, each on its unit alone. Both run at a build below the min one, with
+16 sets, 2 ways, 4 tracker entries and 2 partitions, and keep the fixed
+sizes (16 outstanding-write entries, 16 park places, 8 write-back slots and 2
+walk entries). The build is set by the defines in the ``read_slang`` line of
+each ``.sby`` file. Only one tag bit, one set bit and one ID bit are drawn,
+because the units compare these fields for equality alone.
+
+The environment of each unit is given as assumptions taken from the
+specification and from the checkers that hold the neighbouring units in
+simulation. The memory port gets results with at most one memory write, a
+write only while a table credit is held, a write-back only into a free slot,
+a slot fill only for a slot in use, and a read only for an entry without
+one in the port. Its memory answers only transfers it has taken, with
+``RLAST`` on beat 1 and one B a write after the AW and the last W beat. The
+tracker gets results only for ops it sent, data and memory completions only
+for requests whose op was sent, response completions only for responses on
+offer, and walk write-backs only with a free walk entry and a slot of their
+own.
+
+5.1 Properties
+--------------
+
+Each property below is an immediate assertion in the proof's property module
+(``formal/cghn_slc_mem_props.sv`` and ``formal/cghn_slc_tracker_props.sv``)
+and a concurrent assertion in the bound checker named, which runs in every
+top-level test at every build. The properties are listed below.
+
+========  ==========  ======================================================  ===============================
+Unit      Task        Property                                                Checker in simulation
+========  ==========  ======================================================  ===============================
+mem       ``reads``   one AR a read, for its tracker entry and its line       ``cghn_slc_mem_chk``,
+                                                                              ``cghn_slc_mem_formal_sva``
+mem       ``reads``   no AR while an older write of the line has no B         ``cghn_slc_mem_chk``
+mem       ``reads``   every R beat written into the line buffer with its      ``cghn_slc_mem_formal_sva``
+                      entry, half and data, and the last beat completes the
+                      read, with SLVERR when either beat had an error
+mem       ``writes``  one AW a write, after its data is ready, on its line    ``cghn_slc_mem_chk``
+mem       ``writes``  no AW while an older write of the line has no B         ``cghn_slc_mem_chk``
+mem       ``writes``  the AW register is loaded whenever it is free and a     ``cghn_slc_mem_formal_sva``
+                      write has been free to go for two cycles
+mem       ``writes``  W beats in AW order, each read from its own slot or     ``cghn_slc_mem_formal_sva``,
+                      entry in beat order, ``WLAST`` on beat 1                ``cghn_slc_mem_chk``
+mem       ``writes``  every B frees its entry and reaches the tracker with    ``cghn_slc_mem_formal_sva``,
+                      its response, the maintenance unit (walk write-back)    ``cghn_slc_mem_chk``
+                      or the log (failed write-back, with its line)
+tracker   ``order``   R and B of one ID and direction offered in admission    ``cghn_slc_tracker_formal_sva``
+                      order, refused requests included
+tracker   ``order``   at most one served entry of a line past its line wait   ``cghn_slc_tracker_chk``
+tracker   ``order``   an entry that may retire does so within                 ``cghn_slc_tracker_formal_sva``
+                      TRK_DEPTH - 1 cycles, which releases its lock
+tracker   ``locks``   the lock CAM gives exactly the ways held by requests    ``cghn_slc_tracker_formal_sva``
+                      (from a hit or allocation result to retirement) and by
+                      walk write-backs (until the slot is filled)
+========  ==========  ======================================================  ===============================
+
+The two cycles cover the registered B, which clears the wait masks a cycle
+after the property's own view. ``cghn_slc_mem_formal_sva`` also holds a
+bound that no proof reaches at its depth: a write that is free to go is on AW
+within 17 cycles in which the AW register is free, OWT_DEPTH for the
+round-robin pick and one for the registered B. It is checked in simulation
+only.
+
+Each task was also run on copies of the RTL with one fault planted, and each
+copy failed within the depth. The faults were a write that does not wait for
+an older write of its line, a read that does not wait either, a request that
+does not wait for the tail of its ID, a lock CAM that leaves out the walk
+entries and an AW register that loads only when it is empty.
+
+5.2 Depths and runs
+-------------------
+
+Every task is a bounded model check from reset, not a full proof. The depths
+are listed below, in cycles from the first cycle out of reset.
+
+=====================  ==========  =====
+Proof                  Task        Depth
+=====================  ==========  =====
+``cghn_slc_mem``       ``reads``   9
+``cghn_slc_mem``       ``writes``  10
+``cghn_slc_tracker``   ``order``   11
+``cghn_slc_tracker``   ``locks``   9
+=====================  ==========  =====
+
+``FORMAL_JOBS=2 make formal`` was run four times on a shared machine with a
+load average between 40 and 80 on eight cores. Each run failed on
+time-outs. Neither slice proof finished within ``FORMAL_TIMEOUT``, and
+neither did the home node's ``cghn_mem``, ``cghn_tracker``, ``cghn_ingress``
+and ``cghn_rr_arb`` proofs, while the other five passed. No run time of the
+slice's tasks is therefore given, and the proofs count as not passed until
+``make formal`` passes on a machine of normal load. The slice's four tasks
+add to the proofs that run at once, so that run must also show whether the
+home node's proofs still finish within the limit beside them.
