@@ -52,7 +52,7 @@ it without failing.
        read is not proved, because a read behind a blocked queue head waits
        for a B while the park is full.
    * - Slice proofs not passed under ``make formal``
-     - The four runs of ``FORMAL_JOBS=2 make formal`` made for the slice's
+     - The five runs of ``FORMAL_JOBS=2 make formal`` made for the slice's
        proofs ran on a machine with a load average of 40 to 80 and failed on
        time-outs, in the slice's two proofs and in four of the home node's
        (test plan, section 5.2). The proofs have not yet passed under the

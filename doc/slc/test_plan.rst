@@ -598,7 +598,7 @@ Proof                  Task        Depth
 ``cghn_slc_tracker``   ``locks``   9
 =====================  ==========  =====
 
-``FORMAL_JOBS=2 make formal`` was run four times on a shared machine with a
+``FORMAL_JOBS=2 make formal`` was run five times on a shared machine with a
 load average between 40 and 80 on eight cores. Each run failed on
 time-outs. Neither slice proof finished within ``FORMAL_TIMEOUT``, and
 neither did the home node's ``cghn_mem``, ``cghn_tracker``, ``cghn_ingress``
