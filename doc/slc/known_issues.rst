@@ -40,7 +40,7 @@ it without failing.
    * - Layout, equivalence and netlist runs
      - The slice has not been placed and routed, proved equal to its RTL or
        run as a netlist. Only ``make synth-slc`` was run.
-   * - Coverage and proofs
+   * - Coverage
      - ``make coverage-report`` scores the slice apart from the home node,
        over the files of ``rtl/slc/cghn_slc.f`` in ``rtl/slc`` (checkers
        left out), from the passing Verilator runs of both unit testbenches
@@ -54,12 +54,27 @@ it without failing.
        point in Verilator, so ``cghn_slc_top.sv``, ``cghn_slc_mem.sv`` and
        the package have none. The slice's test plan lists no cover points,
        so none are scored, and the four-state runs give no coverage data.
-       ``make formal`` holds no proof of the slice.
    * - Coverage points not reached
      - Two points are reached by no run of ``make coverage-report-slc``.
        The lost count of the syndrome log never reaches its hold value of
        65,535, and no APB read falls on an unlisted offset of an in-range
        partition (``0x118`` or ``0x11C`` plus ``0x20`` x P).
+   * - Proofs
+     - ``make formal`` holds bounded proofs of the memory port and the
+       tracker alone (test plan, section 6), at a build below the min one
+       and to depths of 9 to 11 cycles, and none of them is full. The response return, the tag
+       pipeline, the data array, the ingress and the maintenance unit have no
+       proof, so the order of R bursts of one ID at the upstream port rests on
+       the tracker proof and the response checker. The progress of a memory
+       read is not proved, because a read behind a blocked queue head waits
+       for a B while the park is full.
+   * - Slice proofs not passed under ``make formal``
+     - The five runs of ``FORMAL_JOBS=2 make formal`` made for the slice's
+       proofs ran on a machine with a load average of 40 to 80 and failed on
+       time-outs, in the slice's two proofs and in four of the home node's
+       (test plan, section 6.2). The proofs have not yet passed under the
+       target, and the target fails until a run on a machine of normal load
+       passes.
    * - Seed sweep
      - ``dv/slc/tests/regress.list`` was not run whole. The random tests
        ran on the seeds of ``dv/slc/tests/top.list`` and, in the four-state
