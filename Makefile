@@ -115,13 +115,15 @@ help:
 
 MUTANT_TABLE   := dv/mutants.tsv
 
-# Every check runs in one make, so that the long model builds start at once
-# and a test that a mutant names runs once. The test count is printed again
-# last, so that it closes the output.
+# The proofs run first, alone, because all of them start at once under one
+# time limit. Every other check runs in one make, so that the long model
+# builds start at once and a test that a mutant names runs once. The test
+# count is printed again last, so that it closes the output.
 ci:
 	@mkdir -p build; \
 	status=0; \
-	$(MAKE) --keep-going lint elab formal test \
+	$(MAKE) formal 2>&1 | tee build/ci_formal.log || status=1; \
+	$(MAKE) --keep-going lint elab test \
 	  $(if $(call mutant_rows,ci),mutants-ci) 2>&1 | tee build/ci_test.log || status=1; \
 	if ! $(MAKE) coverage-report-home; then \
 	  if $(KNOWN_NAMES) | grep -qx coverage; then \
