@@ -307,8 +307,9 @@ ORDERED_TOP  := $(foreach build,$(COST_ORDER),$(foreach result,$(TOP_RESULTS) $(
 # Verilator
 VL_DIR           := $(TEST_DIR)/verilator
 VL_BUILD_JOBS    ?= 2
-# The home node's max model is the longest build and is given more jobs.
-VL_MAX_BUILD_JOBS ?= 4
+# The home node's max model is the longest build by far and is given a job
+# a core.
+VL_MAX_BUILD_JOBS ?= 8
 VL_BUILD_TIMEOUT ?= 2400
 VL_UNIT_SEED     := 1
 
