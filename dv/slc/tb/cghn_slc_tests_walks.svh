@@ -2,7 +2,7 @@
 // cghn_slc_tests_walks.svh : partition, walk, log and throughput tests
 // ============================================================================
 
-  class slc_tests extends slc_random;
+  class slc_tests extends slc_corner;
 
     // ==========================================================================
     // Common steps
@@ -768,6 +768,7 @@
         "log_full":                    test_log_full();
         "throughput_hit":              test_throughput_hit();
         "throughput_miss":             test_throughput_miss();
+        "part_reserved_words":         test_part_reserved_words();
         default: begin
           fail($sformatf("unknown test %s", name));
           $display("TEST FAILED");

@@ -347,6 +347,7 @@ module tb_cghn_slc_top;
   `include "cghn_slc_tests_steps.svh"
   `include "cghn_slc_tests.svh"
   `include "cghn_slc_tests_random.svh"
+  `include "cghn_slc_tests_corner.svh"
   `include "cghn_slc_tests_walks.svh"
 
   // ==========================================================================
