@@ -89,4 +89,142 @@
       pass();
     endtask
 
+    // ==========================================================================
+    // Lost count of the syndrome log
+    // ==========================================================================
+
+    localparam int LOST_HOLD = 65535;
+
+    // Refusals at the full upstream rate: one AR a cycle with a size of 16
+    // bytes (SLVERR), one AW a cycle to another slice (DECERR).
+    static task refusal_flood(int count);
+      cghn_slc_txn live[$];
+      int          issued;
+      issued = 0;
+      while (issued < count || live.size() != 0 || !u_master.idle()) begin
+        while (issued < count && u_master.ar_q.size() < 4) begin
+          live.push_back(issue_read(1, line_at(issued, 0), 1, 4'hf, 0, INCR, 4));
+          issued++;
+        end
+        while (issued < count && u_master.aw_q.size() < 4) begin
+          addr_t addr;
+          addr = line_at(issued, 0);
+          addr[IL_LSB+:IL_W] = strap + 2'd2;
+          live.push_back(issue_write(2, addr, 2, 4'hf, 0, INCR));
+          issued++;
+        end
+
+        // Answered refusals leave the model, whose end-of-run scans visit
+        // every request it holds.
+        while (live.size() != 0 && live[0].done) begin
+          rm.txns.delete(live[0].index);
+          void'(live.pop_front());
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    static task expect_log_status(int count, int lost, string what);
+      cycles(RETIRE_CYCLES);
+      reg_expect(REG_LOG_STATUS, {16'(lost), 12'd0, 4'(count)}, what);
+    endtask
+
+    static task test_log_lost_hold();
+      addr_t       addrs[$];
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [31:0] info;
+      int          first_lot;
+      int          cycles_per_refusal;
+      longint      start;
+      start_block();
+      reg_write(REG_IRQ_ENABLE, 32'h4);
+
+      // The whole flood, at a generous four cycles a refusal
+      first_lot = LOST_HOLD - 1000;
+      if (watchdog_cycles < cycle + 4 * (LOST_HOLD + 4000) + 50000) begin
+        watchdog_cycles = cycle + 4 * (LOST_HOLD + 4000) + 50000;
+      end
+
+      // Log filled one refusal at a time, in a known order
+      for (int i = 0; i < LOG_DEPTH; i++) begin
+        addr_t       addr;
+        cghn_slc_txn t;
+        addr = line_at(160 + i, 0);
+        if (i % 2 == 1) addr[IL_LSB+:IL_W] = strap + 2'd1;
+        addrs.push_back(addr);
+        if (i % 2 == 0) t = issue_read(i, addr, i, 4'hf, 0, INCR, 4);
+        else t = issue_write(i, addr, i, 4'hf, 0, INCR);
+        wait_done(t);
+        cycles(RETIRE_CYCLES);
+      end
+      expect_log_status(LOG_DEPTH, 0, "LOG_STATUS with the log full");
+      reg_expect(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS with the log full");
+      if (slc_soc_irq !== 1'b0) fail("interrupt high before an entry was lost");
+
+      // Below the hold value the count is exact
+      start = cycle;
+      refusal_flood(first_lot);
+      cycles_per_refusal = int'((cycle - start) / first_lot);
+      $display("LOST_FLOOD refusals %0d cycles %0d", first_lot, cycle - start);
+      expect_log_status(LOG_DEPTH, first_lot, "LOG_STATUS below the hold value");
+      reg_expect(REG_IRQ_STATUS, 32'h6, "IRQ_STATUS after lost entries");
+      cycles(2);
+      if (slc_soc_irq !== 1'b1) fail("interrupt low after an entry was lost with LOST enabled");
+
+      // Past the hold value, then further still
+      refusal_flood(1000);
+      expect_log_status(LOG_DEPTH, LOST_HOLD, "LOG_STATUS at the hold value");
+      refusal_flood(2000);
+      expect_log_status(LOG_DEPTH, LOST_HOLD, "LOG_STATUS held past the hold value");
+
+      // The interrupt cause clears apart from the count and comes back on
+      // the next loss
+      reg_write(REG_IRQ_STATUS, 32'h4);
+      reg_expect(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS after LOST was cleared");
+      cycles(2);
+      if (slc_soc_irq !== 1'b0) fail("interrupt high after LOST was cleared");
+      expect_log_status(LOG_DEPTH, LOST_HOLD, "LOG_STATUS after the LOST cause was cleared");
+      refusal_flood(1);
+      reg_expect(REG_IRQ_STATUS, 32'h6, "IRQ_STATUS after one more loss");
+      cycles(2);
+      if (slc_soc_irq !== 1'b1) fail("interrupt low after one more loss");
+
+      // CLEAR_LOST alone keeps the entries
+      reg_write(REG_LOG_POP, 32'h2);
+      expect_log_status(LOG_DEPTH, 0, "LOG_STATUS after CLEAR_LOST");
+      reg_expect(REG_IRQ_STATUS, 32'h6, "IRQ_STATUS after CLEAR_LOST");
+      refusal_flood(3);
+      expect_log_status(LOG_DEPTH, 3, "LOG_STATUS after three losses from zero");
+
+      // POP with CLEAR_LOST removes the oldest entry and clears the count
+      reg_read(REG_LOG_ADDR_LO, low);
+      reg_read(REG_LOG_ADDR_HI, high);
+      reg_read(REG_LOG_INFO, info);
+      reg_write(REG_LOG_POP, 32'h3);
+      if ({high[7:0], low} !== addrs[0] || info[18:16] != CAUSE_FORM || info[7:0] != 0 ||
+          info[12:8] != 0) begin
+        fail($sformatf("oldest entry addr %h info %h, expected addr %h cause %0d id 0 user 0",
+                       {high[7:0], low}, info, addrs[0], CAUSE_FORM));
+      end
+      expect_log_status(LOG_DEPTH - 1, 0, "LOG_STATUS after POP with CLEAR_LOST");
+
+      // The first entries, in order, then an empty log
+      for (int i = 1; i < LOG_DEPTH; i++) begin
+        check_log(i % 2 == 1 ? CAUSE_ADDRESS : CAUSE_FORM, i, i, addrs[i]);
+      end
+      expect_log_status(0, 0, "LOG_STATUS with the log empty");
+      reg_write(REG_IRQ_STATUS, 32'h6);
+      reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after every cause was cleared");
+      cycles(2);
+      if (slc_soc_irq !== 1'b0) fail("interrupt high with every cause clear");
+
+      // A refusal into the empty log is logged, not counted
+      refusal_flood(1);
+      expect_log_status(1, 0, "LOG_STATUS after one refusal into an empty log");
+      reg_expect(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS after one refusal into an empty log");
+      $display("LOST_FLOOD cycles_per_refusal %0d", cycles_per_refusal);
+      pass();
+    endtask
+
   endclass

@@ -769,6 +769,7 @@
         "throughput_hit":              test_throughput_hit();
         "throughput_miss":             test_throughput_miss();
         "part_reserved_words":         test_part_reserved_words();
+        "log_lost_hold":               test_log_lost_hold();
         default: begin
           fail($sformatf("unknown test %s", name));
           $display("TEST FAILED");
