@@ -227,4 +227,92 @@
       pass();
     endtask
 
+    // ==========================================================================
+    // Fills against a busy data array
+    // ==========================================================================
+
+    // Hot lines of partition 0 fill every way but the last of eight sets of
+    // one bank (set bits 1:0). Read misses of partition 1, which may take
+    // the last way only, allocate into the same sets while hits and partial
+    // writes to the hot lines keep AR and AW busy in every cycle. A second
+    // read of each miss line waits for the fill and then hits it. The
+    // interface gives no bank mapping, so the bank is taken from the
+    // package's set_bank.
+    localparam int HOT_SETS      = 8;
+    localparam int HOT_BANK      = 2;
+    localparam int FILL_COUNT    = 32;
+    localparam int FILL_GAP      = 24;
+    localparam int SETTLE_CYCLES = 100;
+
+    static function addr_t hot_line(int index);
+      return line_at(HOT_BANK + BANKS * (index % HOT_SETS), index / HOT_SETS);
+    endfunction
+
+    static task test_fill_bank_busy();
+      int          hot_count;
+      bit          done;
+      cghn_slc_txn misses[$];
+      cghn_slc_txn after[$];
+      start_block();
+      set_ctrl(1'b1);
+      set_part(0, 1'b1, 1'b1, 1'b1, (longint'(1) << (WAYS - 1)) - 1);
+      set_part(1, 1'b1, 1'b1, 1'b0, longint'(1) << (WAYS - 1));
+      hot_count = HOT_SETS * (WAYS - 1);
+
+      // Hot lines, dirty
+      for (int i = 0; i < hot_count; i++) void'(issue_write(i % 4, hot_line(i)));
+      wait_quiet();
+
+      u_mem.latency_min   = 30;
+      u_mem.latency_max   = 40;
+      u_master.ar_gap_pct = 0;
+      u_master.aw_gap_pct = 0;
+      u_master.w_gap_pct  = 0;
+      done = 1'b0;
+      fork
+        begin
+          for (int m = 0; m < FILL_COUNT; m++) begin
+            addr_t line;
+
+            // The hit behind the last miss of the set locks the last way
+            // until it retires, and a miss that finds it locked does not
+            // allocate. Under this load retirement is allowed well past the
+            // idle bound of 16 cycles.
+            if (m >= HOT_SETS) begin
+              wait_done(after[m-HOT_SETS]);
+              cycles(SETTLE_CYCLES);
+            end
+            line = line_at(HOT_BANK + BANKS * (m % HOT_SETS), WAYS + m);
+            misses.push_back(issue_read(8, line, 1));
+            cycles(3);
+            after.push_back(issue_read(9, line, 1));
+            cycles(FILL_GAP - 3);
+          end
+          done = 1'b1;
+        end
+        while (!done) begin
+          while (u_master.ar_q.size() < 3) begin
+            void'(issue_read($urandom_range(3), hot_line($urandom_range(hot_count - 1))));
+          end
+          while (u_master.aw_q.size() < 3) begin
+            void'(issue_partial(4 + $urandom_range(3), hot_line($urandom_range(hot_count - 1)),
+                                $urandom_range(1), random_strobes()));
+          end
+          @(posedge clk);
+        end
+      join
+      wait_all();
+
+      // Each fill came from memory, and the read behind it hit the array
+      foreach (misses[m]) begin
+        if (misses[m].mem_reads != 1) fail($sformatf("%s read memory %0d times, expected once",
+                                                     misses[m].name(), misses[m].mem_reads));
+        if (after[m].mem_reads != 0) fail($sformatf("%s read memory behind its line's fill",
+                                                    after[m].name()));
+      end
+      $display("FILL_BANK_BUSY requests %0d cycles %0d", rm.txn_count, cycle);
+      flush_check();
+      pass();
+    endtask
+
   endclass

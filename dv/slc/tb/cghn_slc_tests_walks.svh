@@ -770,6 +770,7 @@
         "throughput_miss":             test_throughput_miss();
         "part_reserved_words":         test_part_reserved_words();
         "log_lost_hold":               test_log_lost_hold();
+        "fill_bank_busy":              test_fill_bank_busy();
         default: begin
           fail($sformatf("unknown test %s", name));
           $display("TEST FAILED");
