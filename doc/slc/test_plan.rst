@@ -36,6 +36,8 @@ Part                             Function
 ``cghn_slc_tests.svh``           directed tests, selected by ``+test``
 ``cghn_slc_tests_random.svh``    random traffic tests
 ``cghn_slc_tests_walks.svh``     partition, walk, log and throughput tests
+``cghn_slc_tests_corner.svh``    reserved partition words, the lost count held at its
+                                 limit, fills against a busy data array
 ===============================  ==========================================================
 
 A test is chosen with ``+test=NAME`` and seeded with ``+seed=N``, so one seed
@@ -406,6 +408,26 @@ Test                               Runs               Checks                    
 ``log_full``                       default            eleven refusals into a log of 8: count and lost       9.1, 9.2
                                    min                count, pop order, ``LOGGED`` and ``LOST``, interrupt
                                                       enables, lost count clear
+``log_lost_hold``                  min                a full log, then 64,535 refusals at the full          9.1, 9.2,
+                                                      upstream rate (AR with ``ARSIZE`` 4, AW to another    14.2
+                                                      slice): ``LOST`` exact below 65,535, held there over
+                                                      3,000 more, the ``LOST`` cause cleared and set
+                                                      again, ``CLEAR_LOST`` alone and with ``POP``, the
+                                                      first eight entries in order, printed as
+                                                      ``LOST_FLOOD``
+``part_reserved_words``            default            the unused words ``0x118`` and ``0x11C`` of the       14.1
+                                   min                first, a middle and the last partition, and every
+                                                      word of partition ``PARTITIONS``, read and written
+                                                      with ones and zero: zero, no ``PSLVERR``, table,
+                                                      occupancy and counts unchanged, the entries still
+                                                      allocating as written
+``fill_bank_busy``                 default            32 allocating read misses into the last way of eight  6.2, 12
+                                   min                sets with equal set bits 1:0, while reads and
+                                                      partial writes of the other ways of those sets are
+                                                      offered on AR and AW in every cycle, memory latency
+                                                      30 to 40: data, one memory read a miss, and a read
+                                                      of each missed line offered 3 cycles later that
+                                                      hits
 ``throughput_hit``                 default            a 2:1 mix of whole-line reads and writes from four    13
                                                       IDs over a warmed footprint of half the capacity,
                                                       40-cycle memory: R beats for at least 0.425 lines a
@@ -427,6 +449,18 @@ Test                               Runs               Checks                    
                                    mid (1, 2)         errors
                                    max (1, 2)
 =================================  =================  ====================================================  ============
+
+The interface specification gives no mapping of sets or ways to the banks
+of the data array. ``fill_bank_busy`` takes the bank from set bits 1:0, as
+the ``set_bank`` function of ``cghn_slc_pkg`` does, and keeps all of its
+requests in sets of one such bank. It waits for the read behind the previous
+miss of a set and 100 more cycles before the next miss of that set, because
+a miss that finds the last way locked by that read does not allocate.
+
+``log_lost_hold`` raises the watchdog to its own bound, four cycles a
+refusal plus 50,000, when that is above the plusarg's value. Its run in
+``make test-top TEST=slc:log_lost_hold`` takes 68,443 cycles at the min
+build, with one refusal accepted a cycle.
 
 4.1 Builds
 ----------
