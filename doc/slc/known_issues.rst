@@ -56,10 +56,19 @@ it without failing.
        so none are scored, and the four-state runs give no coverage data.
        ``make formal`` holds no proof of the slice.
    * - Coverage points not reached
-     - Two points are reached by no run of ``make coverage-report-slc``.
-       The lost count of the syndrome log never reaches its hold value of
-       65,535, and no APB read falls on an unlisted offset of an in-range
-       partition (``0x118`` or ``0x11C`` plus ``0x20`` x P).
+     - Two points were reached by no run of ``make coverage-report-slc``.
+       The lost count of the syndrome log never reached its hold value of
+       65,535, and no APB read fell on an unlisted offset of an in-range
+       partition (``0x118`` or ``0x11C`` plus ``0x20`` x P). The tests
+       ``log_lost_hold`` and ``part_reserved_words`` were written for them,
+       and ``fill_bank_busy`` for a fill that waits for a busy bank of the
+       data array. ``make coverage-report-slc`` has not been run since, so
+       whether these points are now reached is not measured.
+   * - Data array banks
+     - The interface specification gives no mapping of lines to the banks
+       of the data array. ``fill_bank_busy`` takes the bank from set bits
+       1:0, as ``set_bank`` in ``cghn_slc_pkg`` does, and nothing at the
+       ports shows whether a fill met a busy bank.
    * - Seed sweep
      - ``dv/slc/tests/regress.list`` was not run whole. The random tests
        ran on the seeds of ``dv/slc/tests/top.list`` and, in the four-state
