@@ -462,6 +462,12 @@ refusal plus 50,000, when that is above the plusarg's value. Its run in
 ``make test-top TEST=slc:log_lost_hold`` takes 68,443 cycles at the min
 build, with one refusal accepted a cycle.
 
+``make -j2 test-top`` ran each of the three tests at the builds and seed of
+its rows in both simulators, and every run passed. ``fill_bank_busy`` also
+passed seeds 2 to 5 at the default and min builds in the four-state
+simulator, run outside make. ``make coverage-report-slc`` was not run with
+them.
+
 4.1 Builds
 ----------
 
