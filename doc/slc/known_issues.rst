@@ -55,17 +55,22 @@ it without failing.
        the package have none. The slice's test plan lists no cover points,
        so none are scored, and the four-state runs give no coverage data.
    * - Coverage points not reached
-     - Two points are reached by no run of ``make coverage-report-slc``.
-       The lost count of the syndrome log never reaches its hold value of
-       65,535, and no APB read falls on an unlisted offset of an in-range
-       partition (``0x118`` or ``0x11C`` plus ``0x20`` x P).
+     - Two points were reached by no run of ``make coverage-report-slc``.
+       The lost count of the syndrome log never reached its hold value of
+       65,535, and no APB read fell on an unlisted offset of an in-range
+       partition (``0x118`` or ``0x11C`` plus ``0x20`` x P). The tests
+       ``log_lost_hold`` and ``part_reserved_words`` were written for them,
+       and ``fill_bank_busy`` for a fill that waits for a busy bank of the
+       data array. ``make coverage-report-slc`` has not been run since, so
+       whether these points are now reached is not measured.
    * - Proofs
      - ``make formal`` holds bounded proofs of the memory port and the
        tracker alone (test plan, section 6), at a build below the min one
-       and to depths of 9 to 11 cycles, and none of them is full. The response return, the tag
-       pipeline, the data array, the ingress and the maintenance unit have no
-       proof, so the order of R bursts of one ID at the upstream port rests on
-       the tracker proof and the response checker. The progress of a memory
+       and to depths of 9 to 11 cycles, and none of them is full. The
+       response return, the tag pipeline, the data array, the ingress and
+       the maintenance unit have no proof, so the order of R bursts of one
+       ID at the upstream port rests on the tracker proof and the response
+       checker. The progress of a memory
        read is not proved, because a read behind a blocked queue head waits
        for a B while the park is full.
    * - Slice proofs not passed under ``make formal``
@@ -75,6 +80,11 @@ it without failing.
        (test plan, section 6.2). The proofs have not yet passed under the
        target, and the target fails until a run on a machine of normal load
        passes.
+   * - Data array banks
+     - The interface specification gives no mapping of lines to the banks
+       of the data array. ``fill_bank_busy`` takes the bank from set bits
+       1:0, as ``set_bank`` in ``cghn_slc_pkg`` does, and nothing at the
+       ports shows whether a fill met a busy bank.
    * - Seed sweep
      - ``dv/slc/tests/regress.list`` was not run whole. The random tests
        ran on the seeds of ``dv/slc/tests/top.list`` and, in the four-state
