@@ -140,7 +140,7 @@ between.
 -----------------
 
 The pipeline of a read hit on an idle slice is given below. Cycle 0 is the
-cycle of the AR handshake, and the first R beat is valid in cycle 9.
+cycle of the AR handshake, and the first R beat is valid in cycle 10.
 
 =====  ================  =============================================================
 Cycle  Unit              Work
@@ -156,8 +156,9 @@ Cycle  Unit              Work
                          queue
 6      data array        read picked from the queue head, array read
 7      data array        array line into the entry's line, read done to the tracker
-8      response return   R pick, line buffer read into the R register
-9      response return   ``slc_up_rvalid`` high with beat 0
+8      response return   R pick into the beat register
+9      response return   line buffer read into the R register
+10     response return   ``slc_up_rvalid`` high with beat 0
 =====  ================  =============================================================
 
 2.2 Idle read miss
@@ -596,13 +597,22 @@ free goes to the tag pipeline's slot credit.
 9 Response return
 =================
 
-The R side picks one entry among those that offer R with a round-robin
-arbiter, masking the entry whose beat still waits in the R register. A burst
-runs to its last beat before another entry is picked. Beat 0 carries the
-half given by address bit 5 and beat 1 the other half. Beats beyond the
-second exist only for refused reads. Data is read from the entry's line into
-the R register, and is zero whenever the response is not OKAY. The handshake
-of the last beat reports ``rsp_trk_rdone``.
+The R side has two registers in a row. The beat register holds the entry,
+ID, response, length and half of the next beat to send, and the R register
+holds the beat on the port. A round-robin arbiter picks one entry among
+those that offer R and loads it into the beat register, masking the entries
+held in the beat and R registers, because both are still shown ready. The
+beat register moves a beat into the R register whenever the R register is
+empty or taken, and data is read from the entry's line in that cycle. The
+pick and the line buffer read therefore fall in different cycles, at one
+cycle of hit latency.
+
+A burst stays in the beat register until its last beat has moved, and the
+next pick is loaded in that cycle, so bursts follow each other with no idle
+cycle. Beat 0 carries the half given by address bit 5 and beat 1 the other
+half. Beats beyond the second exist only for refused reads. Data is zero
+whenever the response is not OKAY. The handshake of the last beat reports
+``rsp_trk_rdone``.
 
 The B side picks one entry among those that offer B, loads the B register,
 and reports ``rsp_trk_bdone`` at the handshake. The order of each ID is kept
@@ -734,7 +744,7 @@ Memory port       read wait masks, 64 by 16                           1,024
 Memory port       park, 16 reads with wait masks and ages             1,136
 Memory port       outstanding-write table, 16 entries                 928
 Memory port       R, AR, AW and W registers, W order queue            about 830
-Response return   R burst, R and B registers                          about 330
+Response return   beat, R and B registers                             about 330
 Registers         partition table                                     560
 Registers         syndrome log, 8 entries of 56 bits                  448
 ================  ==================================================  ============  ======

@@ -244,7 +244,8 @@ Checker                      Holds
                              response
 ``cghn_slc_rsp_chk``         R and B stable, only from entries shown ready, bursts not
                              interleaved, beat halves and ``RLAST``, zero data with an error,
-                             an idle port starts a ready entry at once
+                             an idle port picks a ready entry at once and sends it in the
+                             next cycle
 ``cghn_slc_maint_chk``       init ops once each in set order, init done once every set is
                              cleared, walk visits in order one at a time, done only after
                              every set and the B of every walk write-back, no walk B without a

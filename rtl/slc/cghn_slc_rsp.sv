@@ -37,17 +37,14 @@ module cghn_slc_rsp
   logic            r_load;
   logic            r_start;
   logic            r_fill;
-  logic            burst_valid_q;
-  trk_t            burst_entry_q;
-  id_t             burst_id_q;
-  resp_t           burst_resp_q;
-  logic      [7:0] burst_len_q;
-  logic      [7:0] burst_beat_q;
-  logic            burst_half_q;
-  trk_t            beat_entry;
-  logic            beat_half;
-  id_t             beat_id;
-  resp_t           beat_resp;
+  logic            beat_load;
+  logic            beat_valid_q;
+  trk_t            beat_entry_q;
+  id_t             beat_id_q;
+  resp_t           beat_resp_q;
+  logic      [7:0] beat_len_q;
+  logic      [7:0] beat_count_q;
+  logic            beat_half_q;
   logic            beat_last;
   logic            r_valid_q;
   trk_t            r_entry_q;
@@ -77,11 +74,12 @@ module cghn_slc_rsp
   // Read pick
   // ==========================================================================
 
-  // The entry whose last beat waits in the output register is still shown
-  // ready, so it is masked from the pick.
-  assign r_sending = r_valid_q ? (trk_vec_t'(1) << r_entry_q) : '0;
+  // The entries in the beat and R registers are still shown ready, so both
+  // are masked from the pick.
+  assign r_sending = (beat_valid_q ? (trk_vec_t'(1) << beat_entry_q) : '0)
+      | (r_valid_q ? (trk_vec_t'(1) << r_entry_q) : '0);
   assign r_request = trk_rsp_rvalid & ~r_sending;
-  assign r_found   = r_request != '0;
+  assign r_found = r_request != '0;
 
   cghn_rr_arb #(
       .N(TRK_DEPTH)
@@ -97,48 +95,49 @@ module cghn_slc_rsp
   assign r_pick_info = trk_rsp_info[r_pick];
 
   // ==========================================================================
-  // Read burst
+  // Beat register
   // ==========================================================================
 
-  // A burst runs to its last beat before another is picked.
+  // The beat register holds the next beat to send. The pick loads it a cycle
+  // ahead of the line buffer read, so the pick and the read are never in one
+  // cycle. A burst runs to its last beat before the next pick is taken.
   assign r_load = !r_valid_q || up_slc_rready;
-  assign r_start = r_load && !burst_valid_q && r_found;
-  assign r_fill = r_load && (burst_valid_q || r_found);
-
-  assign beat_entry = burst_valid_q ? burst_entry_q : r_pick;
-  assign beat_half = burst_valid_q ? burst_half_q : r_pick_info.half;
-  assign beat_id = burst_valid_q ? burst_id_q : r_pick_info.id;
-  assign beat_resp = burst_valid_q ? burst_resp_q : r_pick_info.resp;
-  assign beat_last = burst_valid_q ? (burst_beat_q == burst_len_q) : (r_pick_info.len == 8'd0);
+  assign r_fill = r_load && beat_valid_q;
+  assign beat_last = beat_count_q == beat_len_q;
+  assign beat_load = !beat_valid_q || (r_fill && beat_last);
+  assign r_start = beat_load && r_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_valid_q <= 1'b0;
-    end else if (r_fill) begin
-      burst_valid_q <= !beat_last;
+      beat_valid_q <= 1'b0;
+    end else if (beat_load) begin
+      beat_valid_q <= r_found;
     end
   end
 
   always_ff @(posedge clk) begin
     if (r_start) begin
-      burst_entry_q <= r_pick;
-      burst_id_q    <= r_pick_info.id;
-      burst_resp_q  <= r_pick_info.resp;
-      burst_len_q   <= r_pick_info.len;
+      beat_entry_q <= r_pick;
+      beat_id_q    <= r_pick_info.id;
+      beat_resp_q  <= r_pick_info.resp;
+      beat_len_q   <= r_pick_info.len;
     end
   end
 
   // Beat 1 takes the other half. Later beats exist only for errors and
   // carry no data.
   always_ff @(posedge clk) begin
-    if (r_fill) begin
-      burst_beat_q <= r_start ? 8'd1 : burst_beat_q + 8'd1;
-      burst_half_q <= !beat_half;
+    if (r_start) begin
+      beat_count_q <= 8'd0;
+      beat_half_q  <= r_pick_info.half;
+    end else if (r_fill) begin
+      beat_count_q <= beat_count_q + 8'd1;
+      beat_half_q  <= !beat_half_q;
     end
   end
 
-  assign rsp_lbf_rbeat_entry = beat_entry;
-  assign rsp_lbf_rbeat_half  = beat_half;
+  assign rsp_lbf_rbeat_entry = beat_entry_q;
+  assign rsp_lbf_rbeat_half  = beat_half_q;
 
   // ==========================================================================
   // R register
@@ -154,10 +153,10 @@ module cghn_slc_rsp
 
   always_ff @(posedge clk) begin
     if (r_fill) begin
-      r_entry_q <= beat_entry;
-      r_id_q    <= beat_id;
-      r_data_q  <= (beat_resp == AXI_OKAY) ? lbf_rsp_rbeat_data : '0;
-      r_resp_q  <= beat_resp;
+      r_entry_q <= beat_entry_q;
+      r_id_q    <= beat_id_q;
+      r_data_q  <= (beat_resp_q == AXI_OKAY) ? lbf_rsp_rbeat_data : '0;
+      r_resp_q  <= beat_resp_q;
       r_last_q  <= beat_last;
     end
   end

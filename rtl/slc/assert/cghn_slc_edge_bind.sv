@@ -76,10 +76,9 @@ bind cghn_slc_rsp cghn_slc_rsp_chk u_cghn_slc_rsp_chk (
     .slc_up_bresp       (slc_up_bresp),
     .r_entry_q          (r_entry_q),
     .b_entry_q          (b_entry_q),
-    .burst_valid_q      (burst_valid_q),
-    .r_fill             (r_fill),
-    .r_start            (r_start),
-    .beat_half          (beat_half)
+    .beat_valid_q       (beat_valid_q),
+    .beat_count_q       (beat_count_q),
+    .r_fill             (r_fill)
 );
 
 bind cghn_slc_lbuf cghn_slc_lbuf_chk u_cghn_slc_lbuf_chk (

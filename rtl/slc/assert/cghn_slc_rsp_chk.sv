@@ -7,33 +7,32 @@
 module cghn_slc_rsp_chk
   import cghn_slc_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input trk_vec_t  trk_rsp_rvalid,
-    input trk_vec_t  trk_rsp_bvalid,
-    input rsp_info_t trk_rsp_info       [TRK_DEPTH],
-    input logic      rsp_trk_rdone_valid,
-    input trk_t      rsp_trk_rdone_entry,
-    input logic      rsp_trk_bdone_valid,
-    input trk_t      rsp_trk_bdone_entry,
-    input trk_t      rsp_lbf_rbeat_entry,
-    input logic      rsp_lbf_rbeat_half,
-    input logic      slc_up_rvalid,
-    input logic      up_slc_rready,
-    input id_t       slc_up_rid,
-    input data_t     slc_up_rdata,
-    input resp_t     slc_up_rresp,
-    input logic      slc_up_rlast,
-    input logic      slc_up_bvalid,
-    input logic      up_slc_bready,
-    input id_t       slc_up_bid,
-    input resp_t     slc_up_bresp,
-    input trk_t      r_entry_q,
-    input trk_t      b_entry_q,
-    input logic      burst_valid_q,
-    input logic      r_fill,
-    input logic      r_start,
-    input logic      beat_half
+    input logic            clk,
+    input logic            rst_n,
+    input trk_vec_t        trk_rsp_rvalid,
+    input trk_vec_t        trk_rsp_bvalid,
+    input rsp_info_t       trk_rsp_info       [TRK_DEPTH],
+    input logic            rsp_trk_rdone_valid,
+    input trk_t            rsp_trk_rdone_entry,
+    input logic            rsp_trk_bdone_valid,
+    input trk_t            rsp_trk_bdone_entry,
+    input trk_t            rsp_lbf_rbeat_entry,
+    input logic            rsp_lbf_rbeat_half,
+    input logic            slc_up_rvalid,
+    input logic            up_slc_rready,
+    input id_t             slc_up_rid,
+    input data_t           slc_up_rdata,
+    input resp_t           slc_up_rresp,
+    input logic            slc_up_rlast,
+    input logic            slc_up_bvalid,
+    input logic            up_slc_bready,
+    input id_t             slc_up_bid,
+    input resp_t           slc_up_bresp,
+    input trk_t            r_entry_q,
+    input trk_t            b_entry_q,
+    input logic            beat_valid_q,
+    input logic      [7:0] beat_count_q,
+    input logic            r_fill
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -144,22 +143,36 @@ module cghn_slc_rsp_chk
   // Beat 0 reads the half given by the entry and beat 1 the other half.
   always_ff @(posedge clk) begin
     if (r_fill) begin
-      fill_half_q <= beat_half;
+      fill_half_q <= rsp_lbf_rbeat_half;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    r_fill && r_start |-> rsp_lbf_rbeat_half == fill_info.half)
+    r_fill && (beat_count_q == '0) |-> rsp_lbf_rbeat_half == fill_info.half)
   else $error("cghn_slc_rsp: first beat from the wrong half");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    r_fill && r_start |=> !burst_valid_q || (rsp_lbf_rbeat_half != fill_half_q))
+    r_fill && (beat_count_q == '0) && (fill_info.len != '0)
+    |=> beat_valid_q && (rsp_lbf_rbeat_half != fill_half_q))
   else $error("cghn_slc_rsp: second beat from the wrong half");
 
-  // An idle port loads its output register in the cycle an entry is ready.
+  // ==========================================================================
+  // Beat register
+  // ==========================================================================
+
   assert property (@(posedge clk) disable iff (!rst_n)
-    !slc_up_rvalid && !burst_valid_q && (trk_rsp_rvalid != '0) |=> slc_up_rvalid)
-  else $error("cghn_slc_rsp: idle R port did not start a ready entry");
+    beat_valid_q |-> trk_rsp_rvalid[rsp_lbf_rbeat_entry])
+  else $error("cghn_slc_rsp: beat register holds an entry not shown ready");
+
+  // An idle port takes a ready entry into the beat register, and a held
+  // beat moves into an empty R register.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !slc_up_rvalid && !beat_valid_q && (trk_rsp_rvalid != '0) |=> beat_valid_q)
+  else $error("cghn_slc_rsp: idle R port did not pick a ready entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !slc_up_rvalid && beat_valid_q |=> slc_up_rvalid)
+  else $error("cghn_slc_rsp: held beat did not move into the R register");
 
   // ==========================================================================
   // Write responses
