@@ -29,45 +29,47 @@ module cghn_slc_rsp
     output resp_t     slc_up_bresp
 );
 
-  trk_vec_t        r_request;
-  trk_vec_t        r_sending;
-  trk_t            r_pick;
-  rsp_info_t       r_pick_info;
-  logic            r_found;
-  logic            r_load;
-  logic            r_start;
-  logic            r_fill;
-  logic            beat_load;
-  logic            beat_valid_q;
-  trk_t            beat_entry_q;
-  id_t             beat_id_q;
-  resp_t           beat_resp_q;
-  logic      [7:0] beat_len_q;
-  logic      [7:0] beat_count_q;
-  logic            beat_half_q;
-  logic            beat_last;
-  logic            r_valid_q;
-  trk_t            r_entry_q;
-  id_t             r_id_q;
-  data_t           r_data_q;
-  resp_t           r_resp_q;
-  logic            r_last_q;
-  trk_vec_t        b_request;
-  trk_vec_t        b_sending;
-  trk_t            b_pick;
-  id_t             b_pick_id;
-  resp_t           b_pick_resp;
-  logic            b_found;
-  logic            b_load;
-  logic            b_fill;
-  logic            b_valid_q;
-  trk_t            b_entry_q;
-  id_t             b_id_q;
-  resp_t           b_resp_q;
-  // The picks are used by index
+  localparam int INFO_W = $bits(rsp_info_t);
+
+  trk_vec_t               r_request;
+  trk_vec_t               r_sending;
+  trk_vec_t               r_grant;
+  trk_t                   r_pick;
+  logic                   r_found;
+  logic                   r_load;
+  logic                   r_start;
+  logic                   r_fill;
+  logic                   beat_load;
+  logic                   beat_valid_q;
+  trk_vec_t               beat_select_q;
+  trk_t                   beat_entry_q;
+  logic      [       7:0] beat_count_q;
+  logic      [INFO_W-1:0] beat_info_bits;
+  rsp_info_t              beat_info;
+  logic                   beat_half;
+  logic                   beat_last;
+  logic                   r_valid_q;
+  trk_vec_t               r_select_q;
+  trk_t                   r_entry_q;
+  id_t                    r_id_q;
+  data_t                  r_data_q;
+  resp_t                  r_resp_q;
+  logic                   r_last_q;
+  trk_vec_t               b_request;
+  trk_vec_t               b_sending;
+  trk_t                   b_pick;
+  id_t                    b_pick_id;
+  resp_t                  b_pick_resp;
+  logic                   b_found;
+  logic                   b_load;
+  logic                   b_fill;
+  logic                   b_valid_q;
+  trk_t                   b_entry_q;
+  id_t                    b_id_q;
+  resp_t                  b_resp_q;
+  // The B pick is used by index
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)trk_vec_t        r_grant;
-  (* unused *)trk_vec_t        b_grant;
+  (* unused *)trk_vec_t               b_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -75,11 +77,10 @@ module cghn_slc_rsp
   // ==========================================================================
 
   // The entries in the beat and R registers are still shown ready, so both
-  // are masked from the pick.
-  assign r_sending = (beat_valid_q ? (trk_vec_t'(1) << beat_entry_q) : '0)
-      | (r_valid_q ? (trk_vec_t'(1) << r_entry_q) : '0);
+  // are masked from the pick. Their one-hot selects are zero while empty.
+  assign r_sending = beat_select_q | r_select_q;
   assign r_request = trk_rsp_rvalid & ~r_sending;
-  assign r_found = r_request != '0;
+  assign r_found   = r_request != '0;
 
   cghn_rr_arb #(
       .N(TRK_DEPTH)
@@ -92,52 +93,61 @@ module cghn_slc_rsp
       .arb_gnt_index(r_pick)
   );
 
-  assign r_pick_info = trk_rsp_info[r_pick];
-
   // ==========================================================================
   // Beat register
   // ==========================================================================
 
-  // The beat register holds the next beat to send. The pick loads it a cycle
-  // ahead of the line buffer read, so the pick and the read are never in one
-  // cycle. A burst runs to its last beat before the next pick is taken.
-  assign r_load = !r_valid_q || up_slc_rready;
-  assign r_fill = r_load && beat_valid_q;
-  assign beat_last = beat_count_q == beat_len_q;
+  // The beat register holds the entry of the next beat to send. The pick
+  // loads it a cycle ahead of the line buffer read, so the pick and the read
+  // are never in one cycle. A burst runs to its last beat before the next
+  // pick is taken.
+  assign r_load    = !r_valid_q || up_slc_rready;
+  assign r_fill    = r_load && beat_valid_q;
   assign beat_load = !beat_valid_q || (r_fill && beat_last);
-  assign r_start = beat_load && r_found;
+  assign r_start   = beat_load && r_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_q <= 1'b0;
+      beat_valid_q  <= 1'b0;
+      beat_select_q <= '0;
     end else if (beat_load) begin
-      beat_valid_q <= r_found;
+      beat_valid_q  <= r_found;
+      beat_select_q <= r_grant;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_start) begin
+    if (beat_load) begin
       beat_entry_q <= r_pick;
-      beat_id_q    <= r_pick_info.id;
-      beat_resp_q  <= r_pick_info.resp;
-      beat_len_q   <= r_pick_info.len;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (beat_load) begin
+      beat_count_q <= 8'd0;
+    end else if (r_fill) begin
+      beat_count_q <= beat_count_q + 8'd1;
+    end
+  end
+
+  // The fields of an entry hold still while it is shown ready, so they are
+  // read through the one-hot select rather than copied at the pick.
+  always_comb begin
+    beat_info_bits = '0;
+    for (int e = 0; e < TRK_DEPTH; e++) begin
+      beat_info_bits = beat_info_bits | ({INFO_W{beat_select_q[e]}} & INFO_W'(trk_rsp_info[e]));
+    end
+  end
+
+  assign beat_info           = rsp_info_t'(beat_info_bits);
 
   // Beat 1 takes the other half. Later beats exist only for errors and
   // carry no data.
-  always_ff @(posedge clk) begin
-    if (r_start) begin
-      beat_count_q <= 8'd0;
-      beat_half_q  <= r_pick_info.half;
-    end else if (r_fill) begin
-      beat_count_q <= beat_count_q + 8'd1;
-      beat_half_q  <= !beat_half_q;
-    end
-  end
+  assign beat_half           = beat_info.half ^ beat_count_q[0];
+  assign beat_last           = beat_count_q == beat_info.len;
 
   assign rsp_lbf_rbeat_entry = beat_entry_q;
-  assign rsp_lbf_rbeat_half  = beat_half_q;
+  assign rsp_lbf_rbeat_half  = beat_half;
 
   // ==========================================================================
   // R register
@@ -151,12 +161,20 @@ module cghn_slc_rsp
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_select_q <= '0;
+    end else if (r_load) begin
+      r_select_q <= beat_select_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (r_fill) begin
       r_entry_q <= beat_entry_q;
-      r_id_q    <= beat_id_q;
-      r_data_q  <= (beat_resp_q == AXI_OKAY) ? lbf_rsp_rbeat_data : '0;
-      r_resp_q  <= beat_resp_q;
+      r_id_q    <= beat_info.id;
+      r_data_q  <= (beat_info.resp == AXI_OKAY) ? lbf_rsp_rbeat_data : '0;
+      r_resp_q  <= beat_info.resp;
       r_last_q  <= beat_last;
     end
   end
