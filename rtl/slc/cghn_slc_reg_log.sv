@@ -37,11 +37,16 @@ module cghn_slc_reg_log
   log_entry_t                push_entry  [  SOURCES];
   logic       [ SOURCES-1:0] push_accept;
   logic       [   PTR_W-1:0] push_slot   [  SOURCES];
+  logic       [ SOURCES-1:0] accept_hold;
+  logic       [ SOURCES-1:0] accept_pop;
+  logic       [SOURCE_W-1:0] valid_count;
   logic       [SOURCE_W-1:0] push_count;
   logic       [SOURCE_W-1:0] drop_count;
-  logic       [ COUNT_W-1:0] room;
+  logic       [ COUNT_W-1:0] room_hold;
   logic                      pop_fire;
-  logic       [    LOST_W:0] lost_sum;
+  logic       [    LOST_W:0] lost_sum    [SOURCES+1];
+  logic       [  LOST_W-1:0] lost_step   [SOURCES+1];
+  logic       [  LOST_W-1:0] lost_next;
   logic       [  LOST_W-1:0] lost_q;
 
   // Ingress, tracker, memory port, in that order
@@ -52,26 +57,37 @@ module cghn_slc_reg_log
 
   assign pop_fire      = log_pop && (count_q != '0);
 
-  // A pop in the same cycle makes room for one more push
-  assign room          = LOG_SLOTS - count_q + COUNT_W'(pop_fire);
+  // Room without a pop in this cycle
+  assign room_hold     = LOG_SLOTS - count_q;
 
   // ==========================================================================
   // Push placement
   // ==========================================================================
 
-  // Each accepted push takes the next slot after the tail, so three pushes
-  // land in consecutive slots in source order.
+  // Each accepted push takes the next slot after the tail, in source order.
+  // A push is accepted only if every earlier push of the cycle was, so its
+  // slot counts the valid pushes ahead of it.
+  //
+  // The pop arrives late from the APB decode, so acceptance is worked out
+  // with and without it and the pop only selects.
+  always_comb begin
+    valid_count = '0;
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      push_slot[s]   = head_q + PTR_W'(count_q) + PTR_W'(valid_count);
+      accept_hold[s] = push_valid[s] && (COUNT_W'(valid_count) < room_hold);
+      accept_pop[s]  = push_valid[s] && (COUNT_W'(valid_count) <= room_hold);
+      valid_count    = valid_count + SOURCE_W'(push_valid[s]);
+    end
+  end
+
+  assign push_accept = pop_fire ? accept_pop : accept_hold;
+
   always_comb begin
     push_count = '0;
     drop_count = '0;
     for (int unsigned s = 0; s < SOURCES; s++) begin
-      push_slot[s]   = head_q + PTR_W'(count_q) + PTR_W'(push_count);
-      push_accept[s] = push_valid[s] && (COUNT_W'(push_count) < room);
-      if (push_accept[s]) begin
-        push_count = push_count + 1'b1;
-      end else if (push_valid[s]) begin
-        drop_count = drop_count + 1'b1;
-      end
+      push_count = push_count + SOURCE_W'(push_accept[s]);
+      drop_count = drop_count + SOURCE_W'(push_valid[s] && !push_accept[s]);
     end
   end
 
@@ -107,13 +123,22 @@ module cghn_slc_reg_log
   // Lost entries
   // ==========================================================================
 
-  assign lost_sum = (log_lost_clear ? '0 : {1'b0, lost_q}) + (LOST_W + 1)'(drop_count);
+  // The saturated sums are formed from the count alone, so the drop count,
+  // which settles late in the cycle, only selects one.
+  always_comb begin
+    for (int unsigned d = 0; d <= SOURCES; d++) begin
+      lost_sum[d]  = {1'b0, lost_q} + (LOST_W + 1)'(d);
+      lost_step[d] = lost_sum[d][LOST_W] ? '1 : lost_sum[d][LOST_W-1:0];
+    end
+  end
+
+  assign lost_next = log_lost_clear ? LOST_W'(drop_count) : lost_step[drop_count];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_q <= '0;
     end else if (log_lost_clear || (drop_count != '0)) begin
-      lost_q <= lost_sum[LOST_W] ? '1 : lost_sum[LOST_W-1:0];
+      lost_q <= lost_next;
     end
   end
 
