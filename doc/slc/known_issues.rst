@@ -22,20 +22,26 @@ it without failing.
    * - Item
      - Reason
    * - Setup slack at 333 MHz
-     - ``make synth-slc`` gives -348.9 ps at the default build, with a
-       total negative slack of -60,476 ps. The worst paths start at the
-       response unit's R valid register and run through the round-robin pick
-       over every tracker entry, the entry's response fields and the
-       line-buffer read into the R data register. Picking the next R entry a
-       cycle ahead would cut the path, at one cycle of hit latency (9 now,
-       target 10), and was not done. An earlier path of -654 ps from the
-       decision register through the data array's bank room into the
-       tracker's pick was fixed by registering the room.
+     - ``make synth-slc`` gives -223.3 ps at the default build, with a
+       total negative slack of -7,804 ps. The worst paths start at the tag
+       pipeline's s2 register and run through the bank-free flags, every
+       entry's op request, the tracker's round-robin tag op pick, the picked
+       op's set and kind, the issue check of bank and credits, and the ready
+       back into every entry and the pick's pointer. Cutting them needs each
+       entry to see its bank and credits before the pick, which changes the
+       interface between the tag pipeline and the tracker and the unit
+       testbenches of both, and was not done. The R path from the response
+       unit's pick through the line buffer read is cut by a beat register
+       that takes the pick a cycle ahead (hit latency 10, target 10). The
+       syndrome log's pop and drop count now only select between sums formed
+       from its registers. Three runs of ``make synth-slc`` with the tracker
+       and the tag pipeline unchanged put this path at -369 ps, -106 ps and
+       -223 ps, so the figure of one run is not a firm margin.
    * - Cell count
-     - ``make synth-slc`` counts 355,114 cells at the default build. The
+     - ``make synth-slc`` counts 351,120 cells at the default build. The
        line buffer holds 64 lines of 512 bits with their strobes in flops
        with three write and three read ports, and takes well over half of
-       the cells. ``limits.rpt`` of the same run lists 3,675 nets over their
+       the cells. ``limits.rpt`` of the same run lists 3,496 nets over their
        slew limit, which were not looked into.
    * - Layout, equivalence and netlist runs
      - The slice has not been placed and routed, proved equal to its RTL or

@@ -597,15 +597,18 @@ free goes to the tag pipeline's slot credit.
 9 Response return
 =================
 
-The R side has two registers in a row. The beat register holds the entry,
-ID, response, length and half of the next beat to send, and the R register
-holds the beat on the port. A round-robin arbiter picks one entry among
-those that offer R and loads it into the beat register, masking the entries
-held in the beat and R registers, because both are still shown ready. The
-beat register moves a beat into the R register whenever the R register is
-empty or taken, and data is read from the entry's line in that cycle. The
-pick and the line buffer read therefore fall in different cycles, at one
-cycle of hit latency.
+The R side has two registers in a row. The beat register holds the entry
+of the next beat to send, as an index and as a one-hot select, and the beat
+number within its burst. The R register holds the beat on the port. A
+round-robin arbiter picks one entry among those that offer R and loads it
+into the beat register, masking the entries held in the beat and R
+registers by their one-hot selects, because both are still shown ready. The
+entry's ID, response, length and half are read through the one-hot select
+in the beat register's cycle, since they do not change while the entry is
+shown ready. The beat register moves a beat into the R register whenever
+the R register is empty or taken, and data is read from the entry's line in
+that cycle. The pick and the line buffer read therefore fall in different
+cycles, at one cycle of hit latency.
 
 A burst stays in the beat register until its last beat has moved, and the
 next pick is loaded in that cycle, so bursts follow each other with no idle
@@ -744,7 +747,7 @@ Memory port       read wait masks, 64 by 16                           1,024
 Memory port       park, 16 reads with wait masks and ages             1,136
 Memory port       outstanding-write table, 16 entries                 928
 Memory port       R, AR, AW and W registers, W order queue            about 830
-Response return   beat, R and B registers                             about 330
+Response return   beat, R and B registers with their selects          about 430
 Registers         partition table                                     560
 Registers         syndrome log, 8 entries of 56 bits                  448
 ================  ==================================================  ============  ======
