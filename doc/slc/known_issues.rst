@@ -32,7 +32,8 @@ it without failing.
        interface between the tag pipeline and the tracker and the unit
        testbenches of both, and was not done. The R path from the response
        unit's pick through the line buffer read is cut by a beat register
-       that takes the pick a cycle ahead (hit latency 10, target 10). The
+       that takes the pick a cycle ahead, at one cycle of hit latency
+       (``make measure`` gives 10 cycles on ``hit_latency``, target 10). The
        syndrome log's pop and drop count now only select between sums formed
        from its registers. Three runs of ``make synth-slc`` with the tracker
        and the tag pipeline unchanged put this path at -369 ps, -106 ps and

@@ -263,13 +263,13 @@ figures in the four-state simulator after the home node's. The runs of
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Read hit latency, AR handshake to the first R beat, idle | within 10 cycles | 9 cycles | `make measure` (`hit_latency`) |
+| Read hit latency, AR handshake to the first R beat, idle | within 10 cycles | 10 cycles | `make measure` (`hit_latency`) |
 | Read miss latency, AR handshake to the downstream AR, idle | within 7 cycles | 6 cycles | `make measure` (`miss_latency`) |
-| Hit throughput, 2:1 mix of whole lines, four IDs, warmed footprint that fits | 0.425 lines per cycle on R | 0.498 | `make measure` (`throughput_hit`) |
-| Miss throughput, the same mix over four times the slice, 40-cycle memory | 0.425 lines per cycle on R | 0.452 | `make measure` (`throughput_miss`) |
+| Hit throughput, 2:1 mix of whole lines, four IDs, warmed footprint that fits | 0.425 lines per cycle on R | 0.496 | `make measure` (`throughput_hit`) |
+| Miss throughput, the same mix over four times the slice, 40-cycle memory | 0.425 lines per cycle on R | 0.445 | `make measure` (`throughput_miss`) |
 | Slice clean under a full-rate write flood over one set, W at half rate | 68,436 cycles (interface section 8.4) | 8,724 cycles | `make test` (`walk_write_flood`) |
-| Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -348.9 ps (missed, see the known issues) | `make synth-slc` |
-| Cells at the default build | | 355,114 | `make synth-slc` |
+| Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -223.3 ps (missed, see the known issues) | `make synth-slc` |
+| Cells at the default build | | 351,120 | `make synth-slc` |
 | Mutants killed | every row marked for CI | 20 of 20 rows marked for CI, 27 of 29 in all | `make mutants-slc`, `make mutants-ci` |
 
 The slice has not been placed and routed, and its line and branch coverage
