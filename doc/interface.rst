@@ -966,8 +966,7 @@ snoop, or CompAck, bit 10 a downstream credit, and bit 11 a UD grant sent
 after ``coh_req`` fell, section 10). Word 1 holds the line number. A fence
 caused by a wait other than a snoop is logged as a timeout entry followed by
 the fence entry, and a snoop timeout is logged by itself when it happens. A
-fence for a UD grant is logged by its fence entry alone. An entry that
-arrives while the log is full is lost and sets the overflow flag.
+fence for a UD grant is logged by its fence entry alone.
 
 A memory read error names the requester of the read. A memory write error
 names the cluster that sent the data written: the requester of a
@@ -995,6 +994,66 @@ Code  Source              Logged when
 9     memory read         RRESP is not OKAY
 10    memory write        BRESP is not OKAY
 ====  ==================  =================================================
+
+Each case in the table above makes one entry. Every flit that the ingress
+refuses makes its own entry, each beat of write data included, and so does
+every snoop response that the snoop engine refuses. Flits that are discarded
+because their cluster is fenced or out of coherency make no entry.
+
+An entry is either written to the log or lost, never both. Every lost entry
+adds one to ``CNT_SYND_DROPS``, so the entries written to the log and the
+count of that register add up exactly to the entries made. The two tracker
+cases at the end of this section are the only exception. Entries are lost at
+the places listed below.
+
+============  ==============================================  =====================================
+Place         Pending entries                                 An entry is lost when
+============  ==============================================  =====================================
+ingress       one slot per cluster and channel (REQ, SRSP     it is made while its slot still holds
+              and WDAT), 3 x N_CLUSTERS slots                 the previous entry of that slot
+snoop engine  one slot per cluster and kind (refused snoop    it is made while its slot still holds
+              response, snoop timeout), 2 x N_CLUSTERS slots  the previous entry of that slot
+log           16 entries                                      it reaches the log while the log holds
+                                                              16 entries
+============  ==============================================  =====================================
+
+At a slot the waiting entry is kept and the new one is lost. A slot passes its
+entry on in the cycle in which the slot is granted, and an entry made in that
+cycle takes the slot. An entry lost at the log sets ``STATUS.SYND_OVERFLOW``.
+
+The slots pass their entries on in round-robin order, one entry every few
+cycles, and the arbitration among them and the other sources of the log
+decides when each slot is granted. Which entries are lost at their slots,
+beyond the guarantee below, is therefore free. An entry of the ingress or the
+snoop engine is never lost at its slot when the previous entry of the same
+slot was made at least 15 x N_CLUSTERS cycles before it (90 cycles at the
+default). It is then written to the log unless it finds the log full. The
+first entry of a slot after reset is such an entry too.
+
+The ingress makes the entry of a refused SRSP or WDAT flit, and the snoop
+engine that of a refused snoop response, in the cycle after the flit is valid
+on its port, so the gap between two such entries of one slot equals the gap
+between their flits at the port. The entry of a refused REQ flit is made in
+the cycle after the flit is valid on the port when no other request of the
+cluster is in the home (sent and not yet answered by its final or error
+response). Otherwise the flit can wait in the input buffer and make its entry
+later.
+
+An ingress entry carries identifier bit 11 exactly when the entry made before
+it in the same slot was lost at that slot. An entry lost at the log sets no
+mark. Entries of the snoop engine and the other sources carry no such mark.
+
+Once no flit has been valid on any cluster channel, no transaction has been
+live and no snoop has been outstanding for 5 x (TRK_DEPTH + 3 x N_CLUSTERS) +
+32 cycles (442 cycles at the default), every entry made has been written to
+the log or counted in ``CNT_SYND_DROPS``. Before then an entry can still wait
+in a slot, and neither shows it. What software reads from the register within
+that time is free.
+
+The tracker keeps one pending bad CompAck entry (source 5) and one bad write
+data entry with error 7 (source 4) for each cluster. A second such entry of a
+cluster made while the first waits is lost and is not counted in
+``CNT_SYND_DROPS``.
 
 14 Performance
 ==============

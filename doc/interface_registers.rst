@@ -36,6 +36,7 @@ Offset  Name                Access  Reset         Description
 0x04C   ``CNT_PROBES``      WC      0x00000000    scrub probes issued
 0x050   ``CNT_CLEARS``      WC      0x00000000    presence bits cleared by the scrubber
 0x054   ``CNT_DEFERRED``    WC      0x00000000    scrub probes deferred by the snoop filter
+0x058   ``CNT_SYND_DROPS``  WC      0x00000000    syndrome entries lost (section 13.1)
 0x060   ``LOST_STATUS``     RO      build         lost-line table count and flags
 0x064   ``LOST_SELECT``     RW      0x00000000    table entry shown in ``LOST_INFO`` and ``LOST_LINE``
 0x068   ``LOST_INFO``       RO      0x00000000    selected entry, valid flag and owner
@@ -60,7 +61,7 @@ Register            Bits     Field               Meaning
 ``STATUS``          0        ``INIT_DONE``       the snoop filter init walk has finished
 ``STATUS``          1        ``WALK_BUSY``       a leave or fence walk is running or queued
 ``STATUS``          2        ``SYND_VALID``      the syndrome log holds an entry
-``STATUS``          3        ``SYND_OVERFLOW``   an entry was lost, cleared when a pop empties the log
+``STATUS``          3        ``SYND_OVERFLOW``   an entry found the log full, cleared when a pop empties the log
 ``COH_STATE0``      4n+2:4n  ``CLUSTER_n``       state of cluster n, for n from 0 to 7
 ``COH_STATE1``      4n+2:4n  ``CLUSTER_8+n``     state of cluster 8+n, for n from 0 to 7
 ``UNFENCE``         3:0      ``CLUSTER``         cluster to unfence
@@ -88,6 +89,10 @@ Register            Bits     Field               Meaning
 Each counter shows an event from the second cycle after the unit reports
 it, so a read that closely follows an event can miss it. A write that clears
 a counter in the cycle in which an event is added loses that event.
+``CNT_ERRORS`` counts the entries other than fences that reach the log, those
+that find it full included, and no entry lost at its slot. ``CNT_SYND_DROPS``
+counts every entry lost at a slot or at the full log, several in one cycle
+where several are lost, and section 13.1 gives when the count is complete.
 
 While ``SCRUB_ENABLE`` is set the interval counter runs freely and a probe
 falls due at the end of every interval (an interval of 0 acts as 1), whether
@@ -124,10 +129,10 @@ a request that fails these conditions or names a cluster that the build does
 not have, and software reads ``COH_STATE0`` or ``COH_STATE1`` to see whether
 the request took effect.
 
-For entries of the ingress, identifier bit 11 marks an entry logged after
-earlier entries of the same cluster and channel were lost, and bit 10 marks a
-request sent without a credit whose error response was dropped because the
-cluster's ingress error queue was full (section 9.1). The identifier holds the
+For entries of the ingress, identifier bit 11 marks an entry whose slot lost
+the entry made just before it (section 13.1), and bit 10 marks a request sent
+without a credit whose error response was dropped because the cluster's
+ingress error queue was full (section 9.1). The identifier holds the
 transaction ID in bits 5:0 for a refused request, and the tracker index for a
 bad SRSP or WDAT flit.
 

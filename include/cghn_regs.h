@@ -31,6 +31,7 @@
 #define CGHN_CNT_PROBES_OFFSET     0x04Cu
 #define CGHN_CNT_CLEARS_OFFSET     0x050u
 #define CGHN_CNT_DEFERRED_OFFSET   0x054u
+#define CGHN_CNT_SYND_DROPS_OFFSET 0x058u
 
 #define CGHN_LOST_STATUS_OFFSET    0x060u
 #define CGHN_LOST_SELECT_OFFSET    0x064u
@@ -108,6 +109,12 @@
 /* Identifier bits of ingress entries */
 #define CGHN_SYND_IDENT_RESP_LOST  0x400u
 #define CGHN_SYND_IDENT_SYND_LOST  0x800u
+
+/* Gap after which an entry of an ingress or snoop engine slot is never lost at
+ * the slot, and idle time after which the log and CNT_SYND_DROPS hold every
+ * entry made, both in cycles */
+#define CGHN_SYND_SLOT_GAP(clusters)            (15u * (clusters))
+#define CGHN_SYND_SETTLE(trk_depth, clusters)   (5u * ((trk_depth) + 3u * (clusters)) + 32u)
 
 /* Identifier bits of timeout and fence entries */
 #define CGHN_SYND_IDENT_SNOOP      0x001u
