@@ -101,6 +101,9 @@ Message                            Handshake    Meaning
 ``rsp_trk_sent``                   event mask   entries whose response has completely left
 ``ing_trk_ack``, ``ing_trk_wdat``  event        CompAck and write-data arrival by tracker index
 ``fen_trk_walk``                   valid/ready  one set of a fence or leave walk
+``ing_reg_synd_drop``              event mask   syndrome entries dropped at a slot, added into ``CNT_SYND_DROPS``
+``snp_reg_synd_drop``              event mask   the same for the snoop engine's slots
+``fen_reg_synd_drop``              event        a syndrome entry dropped at the full log
 =================================  ===========  ===========================================================
 
 4 Snoop filter

@@ -29,7 +29,8 @@ module cghn_fen_synd
     output synd_t     fen_reg_synd,
     output logic      fen_reg_synd_overflow,
     output logic      fen_reg_synd_event,
-    output synd_src_e fen_reg_synd_src
+    output synd_src_e fen_reg_synd_src,
+    output logic      fen_reg_synd_drop
 );
 
   // Slots: the four unit sources, then the fence entries of this unit
@@ -219,5 +220,6 @@ module cghn_fen_synd
 
   assign fen_reg_synd_event = take;
   assign fen_reg_synd_src   = entry.src;
+  assign fen_reg_synd_drop  = take && !fifo_push_ready;
 
 endmodule

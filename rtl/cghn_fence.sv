@@ -49,6 +49,7 @@ module cghn_fence
     output logic                         fen_reg_synd_overflow,
     output logic                         fen_reg_synd_event,
     output synd_src_e                    fen_reg_synd_src,
+    output logic                         fen_reg_synd_drop,
     output logic                         fen_reg_fence_event,
     output logic        [CL_COUNT_W-1:0] fen_reg_fence_count,
     output coh_state_e                   fen_reg_coh_state      [N_CLUSTERS],
@@ -169,7 +170,8 @@ module cghn_fence
       .fen_reg_synd         (fen_reg_synd),
       .fen_reg_synd_overflow(fen_reg_synd_overflow),
       .fen_reg_synd_event   (fen_reg_synd_event),
-      .fen_reg_synd_src     (fen_reg_synd_src)
+      .fen_reg_synd_src     (fen_reg_synd_src),
+      .fen_reg_synd_drop    (fen_reg_synd_drop)
   );
 
 endmodule

@@ -13,7 +13,8 @@ module cghn_ing_synd
     input  synd_t               ing_event_s1      [SOURCES],
     output logic                ing_fen_synd_valid,
     output synd_t               ing_fen_synd,
-    input  logic                fen_ing_synd_ready
+    input  logic                fen_ing_synd_ready,
+    output logic  [SOURCES-1:0] ing_reg_synd_drop
 );
 
   localparam int unsigned INDEX_W = $clog2(SOURCES);
@@ -28,6 +29,7 @@ module cghn_ing_synd
   logic  [INDEX_W-1:0] grant_index;
   logic  [SOURCES-1:0] slot_free;
   logic  [SOURCES-1:0] slot_load;
+  logic  [SOURCES-1:0] slot_drop;
   logic                out_load;
 
   // ==========================================================================
@@ -38,6 +40,7 @@ module cghn_ing_synd
   // is dropped, and the next entry of that source carries the lost mark.
   assign slot_free = ~slot_valid_q | (grant & {SOURCES{out_load}});
   assign slot_load = ing_event_valid_s1 & slot_free;
+  assign slot_drop = ing_event_valid_s1 & ~slot_free;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_slot
     always_ff @(posedge clk or negedge rst_n) begin
@@ -48,7 +51,7 @@ module cghn_ing_synd
         slot_valid_q[s] <= slot_load[s] || (slot_valid_q[s] && !slot_free[s]);
         if (slot_load[s]) begin
           lost_q[s] <= 1'b0;
-        end else if (ing_event_valid_s1[s]) begin
+        end else if (slot_drop[s]) begin
           lost_q[s] <= 1'b1;
         end
       end
@@ -59,6 +62,15 @@ module cghn_ing_synd
         slot_q[s] <= ing_event_s1[s];
         slot_q[s].ident[LOST_BIT] <= lost_q[s];
       end
+    end
+  end
+
+  // Drops, counted by the registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_reg_synd_drop <= '0;
+    end else begin
+      ing_reg_synd_drop <= slot_drop;
     end
   end
 

@@ -5,45 +5,48 @@
 module cghn_regs
   import cghn_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          apb_hn_psel,
-    input  logic                          apb_hn_penable,
-    input  logic                          apb_hn_pwrite,
-    input  logic         [APB_ADDR_W-1:0] apb_hn_paddr,
-    input  logic         [APB_DATA_W-1:0] apb_hn_pwdata,
-    output logic         [APB_DATA_W-1:0] hn_apb_prdata,
-    output logic                          hn_apb_pready,
-    output logic                          hn_apb_pslverr,
-    output logic                          hn_soc_irq,
-    input  inst_t                         soc_hn_instance,
-    output logic                          reg_scr_enable,
-    output logic         [          15:0] reg_scr_interval,
-    output logic         [ TIMEOUT_W-1:0] reg_all_timeout,
-    output logic                          reg_fen_unfence_valid,
-    output cl_t                           reg_fen_unfence_cluster,
-    output logic                          reg_fen_synd_pop,
-    input  logic                          sf_all_init_done,
-    input  coh_state_e                    fen_reg_coh_state        [N_CLUSTERS],
-    input  logic                          fen_reg_walk_busy,
-    input  logic                          fen_reg_synd_valid,
-    input  synd_t                         fen_reg_synd,
-    input  logic                          fen_reg_synd_overflow,
-    input  logic                          fen_reg_synd_event,
-    input  synd_src_e                     fen_reg_synd_src,
-    input  logic                          fen_reg_fence_event,
-    input  logic         [CL_COUNT_W-1:0] fen_reg_fence_count,
-    input  logic                          sf_reg_backinv_event,
-    input  logic                          scr_reg_probe_event,
-    input  logic                          scr_reg_deferred_event,
-    input  logic         [           7:0] scr_reg_clear_count,
-    input  logic                          mem_reg_bresp_error_event,
-    output lost_select_t                  reg_sf_lost_select,
-    output logic                          reg_sf_lost_copy,
-    output logic                          reg_sf_lost_clear_valid,
-    output line_t                         reg_sf_lost_clear_line,
-    input  lost_status_t                  sf_reg_lost_status,
-    input  lost_entry_t                   sf_reg_lost_entry
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            apb_hn_psel,
+    input  logic                            apb_hn_penable,
+    input  logic                            apb_hn_pwrite,
+    input  logic         [  APB_ADDR_W-1:0] apb_hn_paddr,
+    input  logic         [  APB_DATA_W-1:0] apb_hn_pwdata,
+    output logic         [  APB_DATA_W-1:0] hn_apb_prdata,
+    output logic                            hn_apb_pready,
+    output logic                            hn_apb_pslverr,
+    output logic                            hn_soc_irq,
+    input  inst_t                           soc_hn_instance,
+    output logic                            reg_scr_enable,
+    output logic         [            15:0] reg_scr_interval,
+    output logic         [   TIMEOUT_W-1:0] reg_all_timeout,
+    output logic                            reg_fen_unfence_valid,
+    output cl_t                             reg_fen_unfence_cluster,
+    output logic                            reg_fen_synd_pop,
+    input  logic                            sf_all_init_done,
+    input  coh_state_e                      fen_reg_coh_state        [N_CLUSTERS],
+    input  logic                            fen_reg_walk_busy,
+    input  logic                            fen_reg_synd_valid,
+    input  synd_t                           fen_reg_synd,
+    input  logic                            fen_reg_synd_overflow,
+    input  logic                            fen_reg_synd_event,
+    input  synd_src_e                       fen_reg_synd_src,
+    input  logic                            fen_reg_synd_drop,
+    input  logic         [3*N_CLUSTERS-1:0] ing_reg_synd_drop,
+    input  logic         [2*N_CLUSTERS-1:0] snp_reg_synd_drop,
+    input  logic                            fen_reg_fence_event,
+    input  logic         [  CL_COUNT_W-1:0] fen_reg_fence_count,
+    input  logic                            sf_reg_backinv_event,
+    input  logic                            scr_reg_probe_event,
+    input  logic                            scr_reg_deferred_event,
+    input  logic         [             7:0] scr_reg_clear_count,
+    input  logic                            mem_reg_bresp_error_event,
+    output lost_select_t                    reg_sf_lost_select,
+    output logic                            reg_sf_lost_copy,
+    output logic                            reg_sf_lost_clear_valid,
+    output line_t                           reg_sf_lost_clear_line,
+    input  lost_status_t                    sf_reg_lost_status,
+    input  lost_entry_t                     sf_reg_lost_entry
 );
 
   // ==========================================================================
@@ -70,6 +73,7 @@ module cghn_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_PROBES = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLEARS = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_DEFERRED = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SYND_DROPS = 12'h058;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOST_STATUS = 12'h060;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOST_SELECT = 12'h064;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOST_INFO = 12'h068;
@@ -89,21 +93,29 @@ module cghn_regs
   localparam int unsigned IRQ_MEM_WRITE = 2;
   localparam logic [APB_DATA_W-1:0] CLUSTERS = N_CLUSTERS;
 
-  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned COUNTERS = 7;
   localparam int unsigned CNT_ERRORS = 0;
   localparam int unsigned CNT_FENCES = 1;
   localparam int unsigned CNT_BACKINV = 2;
   localparam int unsigned CNT_PROBES = 3;
   localparam int unsigned CNT_CLEARS = 4;
   localparam int unsigned CNT_DEFERRED = 5;
+  localparam int unsigned CNT_SYND_DROPS = 6;
+
+  // Syndrome entries can be dropped at every ingress and snoop slot and at
+  // the log in one cycle
+  localparam int DROP_SOURCES = 5 * N_CLUSTERS + 1;
+  localparam int DROP_COUNT_W = $clog2(DROP_SOURCES + 1);
+  localparam int DROP_LEAVES = 2 ** $clog2(DROP_SOURCES);
 
   typedef struct packed {
-    logic                  errors;
-    logic [CL_COUNT_W-1:0] fences;
-    logic                  backinv;
-    logic                  probes;
-    logic                  deferred;
-    logic [7:0]            clears;
+    logic                    errors;
+    logic [CL_COUNT_W-1:0]   fences;
+    logic                    backinv;
+    logic                    probes;
+    logic                    deferred;
+    logic [7:0]              clears;
+    logic [DROP_COUNT_W-1:0] drops;
   } counter_event_t;
 
   logic                              access;
@@ -118,10 +130,14 @@ module cghn_regs
   logic           [    COUNTERS-1:0] counter_clear;
   counter_event_t                    counter_event;
   counter_event_t                    counter_event_q;
-  logic           [  APB_DATA_W-1:0] counter_q        [COUNTERS];
+  logic           [  APB_DATA_W-1:0] counter_q        [     COUNTERS];
   lost_entry_t                       lost_shown_q;
   logic           [  APB_DATA_W-1:0] lost_status_word;
   logic           [  APB_DATA_W-1:0] lost_info_word;
+  logic           [DROP_SOURCES-1:0] drop_vector;
+  logic           [ DROP_LEAVES-1:0] drop_leaf;
+  logic           [DROP_COUNT_W-1:0] drop_tree        [2*DROP_LEAVES];
+  logic           [DROP_COUNT_W-1:0] drop_count;
 
   assign access = apb_hn_psel && apb_hn_penable;
   assign write  = access && apb_hn_pwrite;
@@ -201,6 +217,24 @@ module cghn_regs
   assign counter_clear[CNT_PROBES] = write && (apb_hn_paddr == ADDR_CNT_PROBES);
   assign counter_clear[CNT_CLEARS] = write && (apb_hn_paddr == ADDR_CNT_CLEARS);
   assign counter_clear[CNT_DEFERRED] = write && (apb_hn_paddr == ADDR_CNT_DEFERRED);
+  assign counter_clear[CNT_SYND_DROPS] = write && (apb_hn_paddr == ADDR_CNT_SYND_DROPS);
+
+  // Dropped syndrome entries of this cycle
+  assign drop_vector = {fen_reg_synd_drop, snp_reg_synd_drop, ing_reg_synd_drop};
+  assign drop_leaf = DROP_LEAVES'(drop_vector);
+
+  // Balanced adder tree, leaves from DROP_LEAVES up, sum at node 1
+  always_comb begin
+    drop_tree[0] = '0;
+    for (int l = 0; l < DROP_LEAVES; l++) begin
+      drop_tree[DROP_LEAVES+l] = DROP_COUNT_W'(drop_leaf[l]);
+    end
+    for (int n = DROP_LEAVES - 1; n > 0; n--) begin
+      drop_tree[n] = drop_tree[2*n] + drop_tree[2*n+1];
+    end
+  end
+
+  assign drop_count = drop_tree[1];
 
   // Every event is registered before its counter, so that no counter adds at
   // the end of another unit's logic. Each count lags its event by a cycle.
@@ -211,7 +245,8 @@ module cghn_regs
           backinv: sf_reg_backinv_event,
           probes: scr_reg_probe_event,
           deferred: scr_reg_deferred_event,
-          clears: scr_reg_clear_count
+          clears: scr_reg_clear_count,
+          drops: drop_count
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,6 +307,16 @@ module cghn_regs
       .reg_clear  (counter_clear[CNT_DEFERRED]),
       .reg_add    (counter_event_q.deferred),
       .reg_count_q(counter_q[CNT_DEFERRED])
+  );
+
+  cghn_reg_counter #(
+      .INCREMENT(DROP_COUNT_W)
+  ) u_cnt_synd_drops (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reg_clear  (counter_clear[CNT_SYND_DROPS]),
+      .reg_add    (counter_event_q.drops),
+      .reg_count_q(counter_q[CNT_SYND_DROPS])
   );
 
   // ==========================================================================
@@ -374,6 +419,7 @@ module cghn_regs
       ADDR_CNT_PROBES:     read_data = counter_q[CNT_PROBES];
       ADDR_CNT_CLEARS:     read_data = counter_q[CNT_CLEARS];
       ADDR_CNT_DEFERRED:   read_data = counter_q[CNT_DEFERRED];
+      ADDR_CNT_SYND_DROPS: read_data = counter_q[CNT_SYND_DROPS];
       ADDR_LOST_STATUS:    read_data = lost_status_word;
       ADDR_LOST_SELECT:    read_data = APB_DATA_W'(reg_sf_lost_select);
       ADDR_LOST_INFO:      read_data = lost_info_word;

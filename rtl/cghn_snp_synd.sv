@@ -3,25 +3,28 @@
 // ============================================================================
 
 // Each cluster has one slot for a refused response and one for a timeout. An
-// event that finds its slot still full is dropped, so a cluster that sends a
-// burst of bad responses logs the first of them only.
+// event that finds its slot still full is dropped and the waiting entry is
+// kept, so a cluster that sends a burst of bad responses logs the first of
+// them only.
 module cghn_snp_synd
   import cghn_pkg::*;
 (
-    input  logic    clk,
-    input  logic    rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Events, with the identifier and word 1 of each entry
-    input  cl_vec_t bad_event,
+    input  cl_vec_t                    bad_event,
     // Only the identifier and line fields of an event entry are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  synd_t   bad_entry         [N_CLUSTERS],
-    input  cl_vec_t timeout_event,
-    input  synd_t   timeout_entry,
+    input  synd_t                      bad_entry         [N_CLUSTERS],
+    input  cl_vec_t                    timeout_event,
+    input  synd_t                      timeout_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     // Syndrome output
-    output logic    snp_fen_synd_valid,
-    output synd_t   snp_fen_synd,
-    input  logic    fen_snp_synd_ready
+    output logic                       snp_fen_synd_valid,
+    output synd_t                      snp_fen_synd,
+    input  logic                       fen_snp_synd_ready,
+    // Dropped events, for the drop counter
+    output logic    [2*N_CLUSTERS-1:0] snp_reg_synd_drop
 );
 
   localparam int SLOTS = 2 * N_CLUSTERS;
@@ -40,6 +43,8 @@ module cghn_snp_synd
   logic  [SLOT_W-1:0] slot_gnt_index;
   logic               out_load;
   logic  [ SLOTS-1:0] slot_take;
+  logic  [ SLOTS-1:0] slot_load;
+  logic  [ SLOTS-1:0] slot_drop;
   logic               timeout_slot;
   synd_t              synd_s0;
 
@@ -59,20 +64,31 @@ module cghn_snp_synd
 
   assign out_load  = (!snp_fen_synd_valid || fen_snp_synd_ready) && slot_valid_q != '0;
   assign slot_take = out_load ? slot_gnt : '0;
+  assign slot_load = slot_event & (~slot_valid_q | slot_take);
+  assign slot_drop = slot_event & slot_valid_q & ~slot_take;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_valid_q[s] <= 1'b0;
-      end else if (slot_take[s] || slot_event[s]) begin
-        slot_valid_q[s] <= slot_event[s] && (!slot_valid_q[s] || slot_take[s]);
+      end else if (slot_take[s] || slot_load[s]) begin
+        slot_valid_q[s] <= slot_load[s];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (slot_event[s] && (!slot_valid_q[s] || slot_take[s])) begin
+      if (slot_load[s]) begin
         slot_q[s] <= event_slot[s];
       end
+    end
+  end
+
+  // Drops, counted by the registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_reg_synd_drop <= '0;
+    end else begin
+      snp_reg_synd_drop <= slot_drop;
     end
   end
 

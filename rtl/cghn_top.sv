@@ -106,6 +106,7 @@ module cghn_top
   logic                            ing_fen_synd_valid;
   synd_t                           ing_fen_synd;
   logic                            fen_ing_synd_ready;
+  logic        [ 3*N_CLUSTERS-1:0] ing_reg_synd_drop;
   logic            [    BANKS-1:0] sf_trk_bank_ready;
   logic                            trk_sf_op_valid;
   sf_op_t                          trk_sf_op;
@@ -192,6 +193,7 @@ module cghn_top
   logic                            snp_fen_synd_valid;
   synd_t                           snp_fen_synd;
   logic                            fen_snp_synd_ready;
+  logic        [ 2*N_CLUSTERS-1:0] snp_reg_synd_drop;
   logic                            reg_scr_enable;
   logic            [         15:0] reg_scr_interval;
   logic                            scr_reg_probe_event;
@@ -224,6 +226,7 @@ module cghn_top
   logic                            fen_reg_synd_overflow;
   logic                            fen_reg_synd_event;
   synd_src_e                       fen_reg_synd_src;
+  logic                            fen_reg_synd_drop;
   logic                            fen_reg_fence_event;
   logic        [   CL_COUNT_W-1:0] fen_reg_fence_count;
   coh_state_e                      fen_reg_coh_state          [N_CLUSTERS];
@@ -297,7 +300,8 @@ module cghn_top
       .ing_trk_wdat (ing_trk_wdat),
       .ing_fen_synd_valid (ing_fen_synd_valid),
       .ing_fen_synd (ing_fen_synd),
-      .fen_ing_synd_ready (fen_ing_synd_ready)
+      .fen_ing_synd_ready (fen_ing_synd_ready),
+      .ing_reg_synd_drop (ing_reg_synd_drop)
   );
 
   cghn_tracker u_tracker (
@@ -430,7 +434,8 @@ module cghn_top
       .snp_fen_busy (snp_fen_busy),
       .snp_fen_synd_valid (snp_fen_synd_valid),
       .snp_fen_synd (snp_fen_synd),
-      .fen_snp_synd_ready (fen_snp_synd_ready)
+      .fen_snp_synd_ready (fen_snp_synd_ready),
+      .snp_reg_synd_drop (snp_reg_synd_drop)
   );
 
   cghn_scrub u_scrub (
@@ -626,6 +631,7 @@ module cghn_top
       .fen_reg_synd_overflow (fen_reg_synd_overflow),
       .fen_reg_synd_event (fen_reg_synd_event),
       .fen_reg_synd_src (fen_reg_synd_src),
+      .fen_reg_synd_drop (fen_reg_synd_drop),
       .fen_reg_fence_event (fen_reg_fence_event),
       .fen_reg_fence_count (fen_reg_fence_count),
       .fen_reg_coh_state (fen_reg_coh_state),
@@ -659,6 +665,9 @@ module cghn_top
       .fen_reg_synd_overflow (fen_reg_synd_overflow),
       .fen_reg_synd_event (fen_reg_synd_event),
       .fen_reg_synd_src (fen_reg_synd_src),
+      .fen_reg_synd_drop (fen_reg_synd_drop),
+      .ing_reg_synd_drop (ing_reg_synd_drop),
+      .snp_reg_synd_drop (snp_reg_synd_drop),
       .fen_reg_fence_event (fen_reg_fence_event),
       .fen_reg_fence_count (fen_reg_fence_count),
       .sf_reg_backinv_event (sf_reg_backinv_event),

@@ -5,9 +5,13 @@ rtl/assert/cghn_rsp_datq_chk.sv
 rtl/assert/cghn_fence_chk.sv
 rtl/assert/cghn_regs_chk.sv
 rtl/assert/cghn_edge_bind.sv
+rtl/assert/cghn_ing_synd_chk.sv
+rtl/assert/cghn_ing_synd_bind.sv
 rtl/assert/cghn_snoop_chk.sv
 rtl/assert/cghn_scrub_chk.sv
 rtl/assert/cghn_snoop_bind.sv
+rtl/assert/cghn_snp_synd_chk.sv
+rtl/assert/cghn_snp_synd_bind.sv
 rtl/assert/cghn_mem_chk.sv
 rtl/assert/cghn_dbuf_chk.sv
 rtl/assert/cghn_mem_bind.sv

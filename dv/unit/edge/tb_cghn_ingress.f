@@ -42,4 +42,6 @@ rtl/assert/cghn_rsp_datq_chk.sv
 rtl/assert/cghn_fence_chk.sv
 rtl/assert/cghn_regs_chk.sv
 rtl/assert/cghn_edge_bind.sv
+rtl/assert/cghn_ing_synd_chk.sv
+rtl/assert/cghn_ing_synd_bind.sv
 dv/unit/edge/tb_cghn_ingress.sv
