@@ -1045,15 +1045,26 @@ mark. Entries of the snoop engine and the other sources carry no such mark.
 
 Once no flit has been valid on any cluster channel, no transaction has been
 live and no snoop has been outstanding for 5 x (TRK_DEPTH + 3 x N_CLUSTERS) +
-32 cycles (442 cycles at the default), every entry made has been written to
+64 cycles (474 cycles at the default), every entry made has been written to
 the log or counted in ``CNT_SYND_DROPS``. Before then an entry can still wait
 in a slot, and neither shows it. What software reads from the register within
 that time is free.
 
 The tracker keeps one pending bad CompAck entry (source 5) and one bad write
 data entry with error 7 (source 4) for each cluster. A second such entry of a
-cluster made while the first waits is lost and is not counted in
-``CNT_SYND_DROPS``.
+cluster made while the first waits, up to and including the cycle in which the
+first leaves, is lost and is not counted in ``CNT_SYND_DROPS``. It is kept
+when it is made more than 5 x (TRK_DEPTH + 2 x N_CLUSTERS + 8) cycles after
+the first.
+
+Every CompAck that is not expected makes a tracker entry, in the cycle after
+the flit is valid on the port. The tracker's write data entry is made once for
+both beats of a write whose beats passed the ingress check but that the
+tracker no longer expects once both beats are in the data buffer, as when a
+cluster sends the data of one tracker index twice within a few cycles. Its
+identifier holds the tracker index and word 1 the line of that tracker entry.
+An ingress entry of a refused WDAT beat, with error 7 as well, holds the flit
+header in word 1 instead.
 
 14 Performance
 ==============

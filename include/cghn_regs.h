@@ -114,7 +114,7 @@
  * the slot, and idle time after which the log and CNT_SYND_DROPS hold every
  * entry made, both in cycles */
 #define CGHN_SYND_SLOT_GAP(clusters)            (15u * (clusters))
-#define CGHN_SYND_SETTLE(trk_depth, clusters)   (5u * ((trk_depth) + 3u * (clusters)) + 32u)
+#define CGHN_SYND_SETTLE(trk_depth, clusters)   (5u * ((trk_depth) + 3u * (clusters)) + 64u)
 
 /* Identifier bits of timeout and fence entries */
 #define CGHN_SYND_IDENT_SNOOP      0x001u
