@@ -21,7 +21,7 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
    * - Item
      - Reason
    * - Cell count
-     - ``make synth`` counts 276,588 cells at the default build against the
+     - ``make synth`` counts 276,191 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them.
    * - Leave races at the default build
@@ -85,26 +85,25 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        on a scrub. A test that killed the row would have to demand the spare
        replay, so the row is waived in ``dv/mutants.tsv`` beside m49.
    * - Ingress log entries lost with the log not full
-     - ``fault_recoverable`` at the max build, seed 6, fails in Verilator.
-       The ingress keeps one pending log entry per cluster and channel, and
-       the log takes one entry a cycle from all of them (48 at the max
-       build). A refused WDAT beat that arrives while its source's entry
-       still waits is dropped, and the next entry of that source carries
-       identifier bit 11. Here beat 1 of a refused write lost its entry with
-       the log far from full, where section 13.1 loses entries only when the
-       log is full. No slot depth keeps up with a cluster that streams refused
-       flits, so the rule itself must change. A rule was designed and tested
-       (a refusal is always logged after a quiet time of its cluster and
-       channel, and a register counts every dropped entry), but with it
-       ``make synth`` gave -48.9 ps at the default build after four runs, so
-       it is not in the RTL and section 13.1 is unchanged. The four-state run
-       of the seed draws other faulty clusters and passes.
-   * - Snoop syndrome slot cleared by a second event
-     - A reading of ``cghn_snp_synd.sv`` found that an event arriving at a
-       full syndrome slot of the snoop engine clears the slot, so the entry
-       that waited in it is lost as well as the new one. No test shows it at
-       the ports yet. The fix was made together with the log rule above and
-       left out with it.
+     - ``fault_recoverable`` at the max build, seed 6, failed in Verilator
+       because beat 1 of a refused write lost its ingress log entry with the
+       log far from full, where section 13.1 lost entries only at a full log.
+       Section 13.1 now loses an entry at its slot when the slot still holds
+       the previous entry of its cluster and channel, never after a gap of
+       15 x N_CLUSTERS cycles, and counts every lost entry in
+       ``CNT_SYND_DROPS``, which the RTL implements. The run stays a known
+       failure until the testbench's log check follows the new rule, because
+       the check still requires every refused flit to be logged while the
+       log is not full. The four-state run of the seed passes on the new
+       RTL (``make test-top`` with a list of that one run).
+   * - Tracker log entries outside the drop count
+     - The tracker keeps one pending bad CompAck entry and one bad write
+       data entry (source 4, error 7) per cluster, and drops a second one
+       that comes while the first waits without counting it in
+       ``CNT_SYND_DROPS``, as section 13.1 states. The entries logged and
+       counted therefore add up exactly to the entries made for every other
+       kind only. Counting these drops needs a drop output of the tracker,
+       which this change did not add.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 9, requests only) are bounded, not full.
@@ -136,6 +135,15 @@ named.
 
    * - Item
      - Closed by
+   * - Snoop syndrome slot cleared by a second event
+     - An event that finds its syndrome slot of the snoop engine full is now
+       dropped and counted, and the waiting entry is kept. The bound checker
+       ``cghn_snp_synd_chk`` asserts that a full slot empties only when it is
+       taken and that a dropped event leaves the slot unchanged. It held in
+       the runs of ``fault_recoverable``, ``ingress_errors`` and
+       ``fault_mix`` at the min and default builds in ``top.list``, 11 of 11
+       in the four-state simulator (``make test-top``), and in
+       ``tb_cghn_snoop``. No test shows the old fault at the ports.
    * - Prefix pick without a simulation twin
      - ``cghn_first_one_prefix_chk`` holds the prefix pick to the increment
        pick with the properties of the formal proof, as concurrent
@@ -281,7 +289,9 @@ named.
      - The expiring-entry pick of the snoop engine and the picks of the
        round-robin arbiters over 16 requesters are a prefix OR of log depth,
        proved equal to the increment form, and the timeout entry is selected
-       one-hot. ``make synth`` gives +43.0 ps at the default build.
+       one-hot. ``make synth`` gave +43.0 ps at the default build, and gives
+       +0.3 ps with the syndrome drop count added, on a path from a
+       cluster's fence state to the tracker's update stage.
    * - Data buffer checker at a fence
      - ``cghn_dbuf_chk`` holds only the memory port to the stall rule,
        because a fence drops a cluster's stalled beat. The senders' checkers
