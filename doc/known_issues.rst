@@ -142,8 +142,8 @@ named.
        taken and that a dropped event leaves the slot unchanged. It held in
        the runs of ``fault_recoverable``, ``ingress_errors`` and
        ``fault_mix`` at the min and default builds in ``top.list``, 11 of 11
-       in the four-state simulator (``make test-top``), and in
-       ``tb_cghn_snoop``. No test shows the old fault at the ports.
+       in each simulator (``make test-top``), and in ``tb_cghn_snoop``. No
+       test shows the old fault at the ports.
    * - Prefix pick without a simulation twin
      - ``cghn_first_one_prefix_chk`` holds the prefix pick to the increment
        pick with the properties of the formal proof, as concurrent
