@@ -566,7 +566,9 @@ it. Flops and macros are counted by their instance names, and every other
 cell is counted with the unit whose flops, macros or output ports it drives.
 A cell that drives those of several units is counted with the unit whose
 flops or input ports drive it, and the cells that neither rule places in one
-unit are listed as between units.
+unit are listed as between units. The table was measured on the RTL before
+the syndrome drop count was added, which ``make synth`` now gives as 276,191
+cells in all, and was not split again.
 
 =========================  =========  ========  ======
 Unit                           Cells     Flops  Macros

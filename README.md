@@ -137,8 +137,8 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
 | Healthy snoop wait beside a cluster short of SNP credits, idle block | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
-| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +43.0 ps | `make synth` |
-| Cells at the default build | | 276,588 | `make synth` |
+| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +0.3 ps | `make synth` |
+| Cells at the default build | | 276,191 | `make synth` |
 | Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 872.1 ps and 1,363.0 ps | `make pnr` |
 | Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 56.6 ps and 20.8 ps | `make pnr` |
 | Layout, 16-entry tracker: hold buffers | | 52,568 | `make pnr` |
