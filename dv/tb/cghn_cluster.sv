@@ -238,6 +238,11 @@ package cghn_cluster_pkg;
     line_key_t   dirty_sent_line [$];
     longint      dirty_sent_cycle[$];
 
+    // Requests sent and not yet answered by their final or error response,
+    // and the slot order of the refused requests of each transaction ID
+    int          home_requests;
+    int          refused_seq[int][$];
+
     // First fault that leaves the home waiting, and first wait it owes
     longint      fatal_since = -1;
     longint      owed_since = -1;
@@ -1265,6 +1270,44 @@ package cghn_cluster_pkg;
       wdat_q.push_back(item);
     endfunction
 
+    // ========================================================================
+    // Directed refusals
+    // ========================================================================
+
+    // A snoop response with bad parity, which the ingress refuses, or one
+    // for a snoop that was never sent, which the snoop engine refuses
+    function void refuse_srsp(trk_t trk_idx, bit parity_bad);
+      srsp_item_t item;
+      item.flit.op      = SRSP_SNP_RESP;
+      item.flit.trk_idx = trk_idx;
+      item.flit.way     = '0;
+      item.flit.state   = CL_I;
+      item.flit         = srsp_with_parity(item.flit);
+      if (parity_bad) item.flit.parity = ~item.flit.parity;
+      item.is_ack       = 1'b0;
+      item.line         = '0;
+      item.bad_sources  = 1 << SYN_BAD_SRSP;
+      srsp_q.push_back(item);
+    endfunction
+
+    // A write data beat with bad parity, or one for a tracker index that
+    // expects no data of the cluster, both refused by the ingress
+    function void refuse_wdat(trk_t trk_idx, bit parity_bad);
+      wdat_item_t item;
+      item.flit.trk_idx = trk_idx;
+      item.flit.beat    = beat_t'($urandom_range(1));
+      item.flit.state   = WDAT_CLEAN;
+      item.flit.data    = {8{$urandom}};
+      item.flit         = wdat_with_parity(item.flit);
+      if (parity_bad) item.flit.parity = ~item.flit.parity;
+      item.wb_last      = 1'b0;
+      item.line         = '0;
+      item.txid         = -1;
+      item.bad_sources  = 1 << SYN_BAD_WDAT;
+      item.bad_optional = 1'b0;
+      wdat_q.push_back(item);
+    endfunction
+
     // One fault in place of a normal operation, or none
     function bit random_fault();
       line_key_t line;
@@ -1321,7 +1364,9 @@ package cghn_cluster_pkg;
       void'(request(txns[txid].op, txns[txid].line, 1'b0, FAULT_DUP_ID, ticket));
     endfunction
 
-    // Log entries that a sent flit must produce
+    // Log entries that a sent flit must produce. A refused request makes
+    // its entry in the cycle after it is on the port when no other request
+    // of the cluster is in the home, and later otherwise.
     function void expect_req_synd(req_item_t item);
       int txid;
       txid = int'(item.flit.txn_id);
@@ -1329,8 +1374,10 @@ package cghn_cluster_pkg;
       case (item.fault)
         FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER, FAULT_NO_CREDIT, FAULT_DUP_ID: begin
           int tag;
-          tag = rm.expect_synd(1 << SYN_INGRESS, int'(fault_code(item.fault)), id, txid, 'h43f,
-                               longint'(item.line), 1'b1, item.fault.name());
+          refused_seq[txid].push_back(rm.slot_count(id, SLOT_REQ));
+          tag = rm.expect_refusal(SLOT_REQ, 1 << SYN_INGRESS, int'(fault_code(item.fault)), id,
+                                  txid, 'h43f, longint'(item.line), item.fault.name(), cycle + 2,
+                                  home_requests == 0 ? cycle + 2 : -1);
           if (item.fault != FAULT_DUP_ID && txns.exists(txid)) txns[txid].synd_tag = tag;
         end
         FAULT_ILLEGAL_REQ: begin
@@ -1343,20 +1390,29 @@ package cghn_cluster_pkg;
       endcase
     endfunction
 
+    // The ingress refuses a flit with bad parity, and the snoop engine a
+    // snoop response that breaks the rules. Either makes the entry in the
+    // cycle after the flit is on the port.
     function void expect_srsp_synd(srsp_item_t item);
+      bit parity_bad;
       if (item.bad_sources == 0) return;
-      void'(rm.expect_synd(item.bad_sources, -1, id, int'(item.flit.trk_idx), TRK_DEPTH - 1,
-                           longint'(32'(item.flit)), 1'b1, "refused SRSP", 1'b1));
+      parity_bad = item.flit.parity != srsp_with_parity(item.flit).parity;
+      void'(rm.expect_refusal(parity_bad ? SLOT_SRSP : SLOT_SNOOP, item.bad_sources, -1, id,
+                              int'(item.flit.trk_idx), TRK_DEPTH - 1, longint'(32'(item.flit)),
+                              parity_bad ? "SRSP with bad parity" : "refused snoop response",
+                              cycle + 2, cycle + 2, 1'b1));
     endfunction
 
-    // Dirty data of a non-owner is logged once as an illegal request, with
-    // the write-back's transaction ID and line
+    // The ingress refuses write data with bad parity or not expected. Dirty
+    // data of a non-owner is logged once as an illegal request, with the
+    // write-back's transaction ID and line.
     function void expect_wdat_synd(wdat_item_t item);
       if (item.bad_sources == 0) return;
       if (item.bad_sources == (1 << SYN_BAD_WDAT)) begin
-        void'(rm.expect_synd(item.bad_sources, -1, id, int'(item.flit.trk_idx), TRK_DEPTH - 1,
-                             longint'(32'(item.flit[$bits(wdat_flit_t)-1:DATA_W])),
-                             !item.bad_optional, "refused WDAT", 1'b1));
+        void'(rm.expect_refusal(SLOT_WDAT, item.bad_sources, -1, id, int'(item.flit.trk_idx),
+                                TRK_DEPTH - 1,
+                                longint'(32'(item.flit[$bits(wdat_flit_t)-1:DATA_W])),
+                                "refused WDAT", cycle + 2, cycle + 2, 1'b1));
       end else begin
         void'(rm.expect_synd(item.bad_sources, int'(ERR_ILLEGAL), id, item.txid, 'h3f,
                              longint'(item.line), !item.bad_optional,
@@ -1393,8 +1449,7 @@ package cghn_cluster_pkg;
           wdat_flit  = late_q[0].wdat;
           wdat_sent  = 1'b1;
         end
-        void'(rm.expect_synd((1 << SYN_BAD_SRSP) | (1 << SYN_BAD_WDAT) | (1 << SYN_BAD_COMP_ACK), -1,
-                             id, -1, 0, -1, 1'b0, "late answer"));
+        rm.late_answer(id);
         void'(late_q.pop_front());
       end
     endfunction
@@ -1413,6 +1468,9 @@ package cghn_cluster_pkg;
       snp_owed   = 0;
       rsp_owed   = 0;
       dat_owed   = 0;
+      home_requests = 0;
+      refused_seq.delete();
+      rm.slot_settle(id, cycle + FENCE_DISCARD);
     endfunction
 
     // Drop everything that belongs to the link and the cache
@@ -1518,6 +1576,7 @@ package cghn_cluster_pkg;
     function void block_reset();
       rm.release_cluster(id);
       abandon();
+      rm.slot_reset(id);
       late_q.delete();
       withheld.delete();
       dirty_sent_line.delete();
@@ -1664,6 +1723,22 @@ package cghn_cluster_pkg;
       rm.home_data(id, txn.line, txn.sent, flit.grant);
     endfunction
 
+    // Every RSP flit is the final or error response of one request. The
+    // entry of a refused request has been made once its error is at the
+    // port.
+    function void answered(rsp_flit_t flit);
+      int txid;
+      if (home_requests != 0) home_requests--;
+      txid = int'(flit.txn_id);
+      if (flit.op != RSP_ERROR || !refused_seq.exists(txid) ||
+          !(flit.err inside {ERR_PARITY, ERR_OPCODE, ERR_FIELD, ERR_QUARTER, ERR_DUP_ID,
+                             ERR_NO_CREDIT})) begin
+        return;
+      end
+      rm.refusal_made_by(id, SLOT_REQ, refused_seq[txid].pop_front(), cycle);
+      if (refused_seq[txid].size() == 0) refused_seq.delete(txid);
+    endfunction
+
     function void receive();
       cghn_txn txn;
       if (in_snp_valid && !fence_cycle_flit("SNP")) begin
@@ -1688,6 +1763,7 @@ package cghn_cluster_pkg;
         if (!rsp_parity_ok(in_rsp_flit)) rm.fail($sformatf("cluster %0d: RSP parity", id));
         if (rsp_avail == 0) rm.fail($sformatf("cluster %0d: RSP without a credit", id));
         rsp_avail--;
+        answered(in_rsp_flit);
         txn = flit_txn(in_rsp_flit.txn_id, in_rsp_flit.op == RSP_ERROR &&
                        in_rsp_flit.err == ERR_DUP_ID);
         if (!silent) begin
@@ -1702,6 +1778,7 @@ package cghn_cluster_pkg;
         if (!dat_parity_ok(in_dat_flit)) rm.fail($sformatf("cluster %0d: DAT parity", id));
         if (dat_avail == 0) rm.fail($sformatf("cluster %0d: DAT without a credit", id));
         dat_avail--;
+        if (in_dat_flit.beat == 1'b1 && home_requests != 0) home_requests--;
         txn = flit_txn(in_dat_flit.txn_id, 1'b0);
         if (!silent) begin
           take_dat(in_dat_flit);
@@ -1739,6 +1816,7 @@ package cghn_cluster_pkg;
             end
           end
           expect_req_synd(req_q[0]);
+          home_requests++;
           void'(req_q.pop_front());
         end
       end

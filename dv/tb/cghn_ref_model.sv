@@ -32,19 +32,38 @@ package cghn_ref_pkg;
     int     op;
   } port_snoop_t;
 
-  // A syndrome entry that the log must hold (required) or may hold
+  // Place where a syndrome entry waits on its way to the log. The slots of
+  // the ingress and the snoop engine keep their entries in order, and every
+  // entry they lose is counted. An entry of no slot is lost only at the full
+  // log. SLOT_ANY stands for a flit that any unit may refuse or discard,
+  // the tracker included, which loses its entries uncounted.
+  typedef enum int {
+    SLOT_NONE,
+    SLOT_REQ,
+    SLOT_SRSP,
+    SLOT_WDAT,
+    SLOT_SNOOP,
+    SLOT_TIMEOUT,
+    SLOT_ANY
+  } synd_slot_e;
+
+  // A syndrome entry that the log must hold (required) or may hold. An entry
+  // that was surely made (made) and that no log entry matches was lost.
   typedef struct {
-    int     tag;
-    int     sources;
-    int     err;
-    int     cluster;
-    int     ident;
-    int     ident_mask;
-    longint word1;
-    bit     header;
-    bit     required;
-    string  what;
-    longint since;
+    int         tag;
+    int         sources;
+    int         err;
+    int         cluster;
+    int         ident;
+    int         ident_mask;
+    longint     word1;
+    bit         header;
+    bit         required;
+    string      what;
+    longint     since;
+    synd_slot_e slot;
+    bit         made;
+    int         seq;
   } synd_rule_t;
 
   class cghn_ref_model;
@@ -116,6 +135,23 @@ package cghn_ref_pkg;
     int         synd_next_tag;
     int         header_misses;
     string      header_example;
+
+    // Entries made in each slot since reset, the cycle by which the last one
+    // was made (negative while unknown), and the since of the last one logged
+    int         slot_made     [int];
+    longint     slot_made_by  [int];
+    int         slot_first_ruled[int];
+    longint     slot_logged_since[int];
+
+    // Late answers of each cluster, which any unit may refuse or discard
+    longint     late_sent[int][$];
+
+    // Rules of slot entries resolved as lost, surely made or in doubt, and
+    // refusals that the slot gap guarantees
+    int         synd_lost_made;
+    int         synd_lost_doubt;
+    int         synd_kept_count;
+    bit         synd_full_seen;
 
     int         exact_checks;
     int         errors;
@@ -890,7 +926,8 @@ package cghn_ref_pkg;
     // Returns a tag for cancel_synd, or -1 while no test drains the log. A
     // negative identifier mask asks for any of the identifier bits.
     function int expect_synd(int sources, int err, int cluster, int ident, int ident_mask,
-                             longint word1, bit required, string what, bit header = 1'b0);
+                             longint word1, bit required, string what, bit header = 1'b0,
+                             synd_slot_e slot = SLOT_NONE);
       synd_rule_t rule;
       if (!synd_rules_on) return -1;
       rule.tag        = synd_next_tag++;
@@ -904,21 +941,221 @@ package cghn_ref_pkg;
       rule.required   = required;
       rule.what       = what;
       rule.since      = cycle;
+      rule.slot       = slot;
+      rule.made       = required;
+      rule.seq        = -1;
       synd_rules.push_back(rule);
       return rule.tag;
     endfunction
 
-    // Entries of flits that a fence may have discarded need not appear
+    // Entries of flits that a fence may have discarded need not appear, and
+    // may not have been made
     function void relax_synd(int cluster, longint since);
       foreach (synd_rules[i]) begin
         if (synd_rules[i].cluster == cluster && synd_rules[i].since >= since) begin
           synd_rules[i].required = 1'b0;
+          synd_rules[i].made     = 1'b0;
         end
       end
     endfunction
 
     function void relax_tag(int tag);
-      foreach (synd_rules[i]) if (synd_rules[i].tag == tag) synd_rules[i].required = 1'b0;
+      foreach (synd_rules[i]) begin
+        if (synd_rules[i].tag == tag) begin
+          synd_rules[i].required = 1'b0;
+          synd_rules[i].made     = 1'b0;
+        end
+      end
+    endfunction
+
+    // ========================================================================
+    // Syndrome slots
+    // ========================================================================
+
+    function int slot_key(int cluster, synd_slot_e slot);
+      return cluster * 8 + int'(slot);
+    endfunction
+
+    function int slot_count(int cluster, synd_slot_e slot);
+      int key;
+      key = slot_key(cluster, slot);
+      return slot_made.exists(key) ? slot_made[key] : 0;
+    endfunction
+
+    // A flit that the ingress or the snoop engine refuses makes its entry no
+    // earlier than made_from and no later than made_by (negative while
+    // unknown). The entry must be logged when it is the first of its slot
+    // since reset or the one before it was made SYND_SLOT_GAP cycles or more
+    // earlier. The slot history is kept whether or not a test checks the log.
+    function int expect_refusal(synd_slot_e slot, int sources, int err, int cluster, int ident,
+                                int ident_mask, longint word1, string what, longint made_from,
+                                longint made_by, bit header = 1'b0);
+      int key;
+      int seq;
+      int tag;
+      bit kept;
+      key  = slot_key(cluster, slot);
+      seq  = slot_count(cluster, slot);
+      kept = seq == 0 ||
+          (slot_made_by[key] >= 0 && made_from - slot_made_by[key] >= SYND_SLOT_GAP);
+      slot_made[key]    = seq + 1;
+      slot_made_by[key] = made_by;
+      tag = expect_synd(sources, err, cluster, ident, ident_mask, word1, kept, what, header, slot);
+      if (tag < 0) return tag;
+      synd_rules[$].made = 1'b1;
+      synd_rules[$].seq  = seq;
+      if (!slot_first_ruled.exists(key)) slot_first_ruled[key] = seq;
+      if (kept) synd_kept_count++;
+      return tag;
+    endfunction
+
+    // The error response of refused request seq is at the port, so its
+    // entry has been made
+    function void refusal_made_by(int cluster, synd_slot_e slot, int seq, longint at);
+      int key;
+      key = slot_key(cluster, slot);
+      if (seq != slot_count(cluster, slot) - 1) return;
+      if (slot_made_by[key] < 0 || slot_made_by[key] > at) slot_made_by[key] = at;
+    endfunction
+
+    // A fence or a leave ends every flit of the cluster still in the home,
+    // so an entry not yet made by then never will be
+    function void slot_settle(int cluster, longint at);
+      for (int slot = 0; slot < 8; slot++) begin
+        int key;
+        key = slot_key(cluster, synd_slot_e'(slot));
+        if (slot_made_by.exists(key) && slot_made_by[key] < 0) slot_made_by[key] = at;
+      end
+    endfunction
+
+    // After a block reset every slot starts empty
+    function void slot_reset(int cluster);
+      for (int slot = 0; slot < 8; slot++) begin
+        int key;
+        key = slot_key(cluster, synd_slot_e'(slot));
+        slot_made.delete(key);
+        slot_made_by.delete(key);
+        slot_first_ruled.delete(key);
+        slot_logged_since.delete(key);
+      end
+      late_sent.delete(cluster);
+    endfunction
+
+    function void late_answer(int cluster);
+      late_sent[cluster].push_back(cycle);
+      void'(expect_synd((1 << SYN_BAD_SRSP) | (1 << SYN_BAD_WDAT) | (1 << SYN_BAD_COMP_ACK), -1,
+                        cluster, -1, 0, -1, 1'b0, "late answer", 1'b0, SLOT_ANY));
+    endfunction
+
+    // An entry lost at a slot counts in CNT_SYND_DROPS
+    function bit slot_counted(synd_slot_e slot);
+      return slot != SLOT_NONE;
+    endfunction
+
+    function bit slot_ordered(synd_slot_e slot);
+      return slot inside {SLOT_REQ, SLOT_SRSP, SLOT_WDAT, SLOT_SNOOP};
+    endfunction
+
+    // Identifier bit 11 of an entry of rule index: an ingress entry carries
+    // it exactly when the entry made just before it in its slot was lost at
+    // the slot, and an entry of the snoop engine never does. A predecessor
+    // that no entry matched was lost at the slot unless the log was full or
+    // the predecessor may not have been made; a late answer in between may
+    // have been the entry made just before.
+    function bit mark_fits(int index, bit mark);
+      synd_rule_t rule;
+      int         key;
+      int         pred;
+      longint     pred_since;
+      rule = synd_rules[index];
+      if (rule.slot == SLOT_SNOOP) return !mark;
+      key = slot_key(rule.cluster, rule.slot);
+      if (rule.seq <= slot_first_ruled[key]) return rule.seq == 0 ? !mark : 1'b1;
+      pred = -1;
+      foreach (synd_rules[i]) begin
+        if (synd_rules[i].cluster == rule.cluster && synd_rules[i].slot == rule.slot &&
+            synd_rules[i].seq == rule.seq - 1) begin
+          pred = i;
+        end
+      end
+      pred_since = pred >= 0 ? synd_rules[pred].since :
+          (slot_logged_since.exists(key) ? slot_logged_since[key] : -1);
+      if (late_sent.exists(rule.cluster)) begin
+        foreach (late_sent[rule.cluster][i]) begin
+          if (late_sent[rule.cluster][i] >= pred_since &&
+              late_sent[rule.cluster][i] <= rule.since) begin
+            return 1'b1;
+          end
+        end
+      end
+      if (pred < 0) return !mark;
+      if (!synd_rules[pred].made || synd_full_seen) return 1'b1;
+      return mark;
+    endfunction
+
+    // The entry of an ordered slot is the first rule of its slot that it
+    // fits, identifier bit 11 included. A fit with the wrong bit 11 is taken
+    // when no other rule fits, and fails. A loose fit leaves the identifier
+    // out, bit 11 included.
+    function int slot_pick(logic [31:0] word0, logic [31:0] word1, bit loose);
+      int wrong;
+      wrong = -1;
+      foreach (synd_rules[i]) begin
+        if (!slot_ordered(synd_rules[i].slot)) continue;
+        if (!synd_fits(synd_rules[i], word0, word1, loose)) continue;
+        if (loose || mark_fits(i, word0[19])) return i;
+        if (wrong < 0) wrong = i;
+      end
+      if (wrong >= 0) begin
+        fail($sformatf({"%s of cluster %0d: entry %h %h has identifier bit 11 %0d, against ",
+                        "the fate of the entry made before it in its slot"},
+                       synd_rules[wrong].what, synd_rules[wrong].cluster, word0, word1,
+                       word0[19]));
+      end
+      return wrong;
+    endfunction
+
+    // Rules of the slot made ahead of the logged one were lost
+    function void slot_taken(int index);
+      synd_rule_t rule;
+      rule = synd_rules[index];
+      slot_logged_since[slot_key(rule.cluster, rule.slot)] = rule.since;
+      for (int i = synd_rules.size() - 1; i >= 0; i--) begin
+        if (synd_rules[i].cluster != rule.cluster || synd_rules[i].slot != rule.slot ||
+            synd_rules[i].seq >= rule.seq) begin
+          continue;
+        end
+        if (synd_rules[i].required) begin
+          fail($sformatf({"%s of cluster %0d since %0d, a refusal that the slot gap ",
+                          "guarantees, was lost ahead of %s since %0d"}, synd_rules[i].what,
+                         rule.cluster, synd_rules[i].since, rule.what, rule.since));
+        end
+        if (synd_rules[i].made) synd_lost_made++;
+        else synd_lost_doubt++;
+        if (i < index) index--;
+        synd_rules.delete(i);
+      end
+      synd_rules.delete(index);
+    endfunction
+
+    // Bounds of CNT_SYND_DROPS once every entry has settled. Rules of
+    // counted slots that no entry matched were lost at their slot or at the
+    // full log, and entries that found the log full count too: full_other
+    // entries other than fences, as CNT_ERRORS shows them, and full_fence
+    // fence entries.
+    function void synd_drop_bounds(int full_other, int full_fence, output int lower,
+                                   output int upper);
+      int made;
+      int doubt;
+      made  = synd_lost_made;
+      doubt = synd_lost_doubt;
+      foreach (synd_rules[i]) begin
+        if (!slot_counted(synd_rules[i].slot)) continue;
+        if (synd_rules[i].made) made++;
+        else doubt++;
+      end
+      lower = (made > full_other ? made : full_other) + full_fence;
+      upper = made + doubt + full_other + full_fence;
     endfunction
 
     function void cancel_synd(int tag);
@@ -930,10 +1167,17 @@ package cghn_ref_pkg;
       end
     endfunction
 
+    // Entries still to come: every required one, and refusals that may be
+    // logged until they settle
     function int synd_open();
       int count;
       count = 0;
-      foreach (synd_rules[i]) if (synd_rules[i].required) count++;
+      foreach (synd_rules[i]) begin
+        if (synd_rules[i].required ||
+            (synd_rules[i].made && synd_rules[i].since > cycle - SYND_SETTLE)) begin
+          count++;
+        end
+      end
       return count;
     endfunction
 
@@ -962,16 +1206,36 @@ package cghn_ref_pkg;
     // place.
     // The most specific rule is taken, so that a rule naming any
     // identifier does not take the entry of a rule that names one.
+    //
+    // Entries of the ordered slots are taken first, and in slot order.
     function bit synd_match(logic [31:0] word0, logic [31:0] word1);
-      for (int pass = 0; pass < 4; pass++) begin
+      int pick;
+      pick = slot_pick(word0, word1, 1'b0);
+      if (pick >= 0) begin
+        slot_taken(pick);
+        return 1'b1;
+      end
+      for (int pass = 0; pass < 5; pass++) begin
         int best;
         int best_score;
         best = -1;
         best_score = -1;
+        if (pass == 3) begin
+          pick = slot_pick(word0, word1, 1'b1);
+          if (pick < 0) continue;
+          if (header_misses++ == 0) begin
+            header_example = $sformatf("%s: entry %h %h, identifier should be %h, SYND1 %h",
+                                       synd_rules[pick].what, word0, word1,
+                                       synd_rules[pick].ident, 32'(synd_rules[pick].word1));
+          end
+          slot_taken(pick);
+          return 1'b1;
+        end
         foreach (synd_rules[i]) begin
           int score;
+          if (slot_ordered(synd_rules[i].slot)) continue;
           if (synd_rules[i].required != (pass < 2)) continue;
-          if (!synd_fits(synd_rules[i], word0, word1, pass % 2 == 1)) continue;
+          if (!synd_fits(synd_rules[i], word0, word1, pass inside {1, 4})) continue;
           score = int'(synd_rules[i].ident >= 0) + int'(synd_rules[i].word1 >= 0) +
               int'(synd_rules[i].err >= 0);
           if (score > best_score) begin
@@ -980,7 +1244,7 @@ package cghn_ref_pkg;
           end
         end
         if (best < 0) continue;
-        if (pass % 2 == 1 && header_misses++ == 0) begin
+        if (pass inside {1, 4} && header_misses++ == 0) begin
           header_example = $sformatf("%s: entry %h %h, identifier should be %h, SYND1 %h",
                                      synd_rules[best].what, word0, word1, synd_rules[best].ident,
                                      32'(synd_rules[best].word1));

@@ -114,6 +114,7 @@ package cghn_tb_pkg;
   localparam logic [11:0] REG_CNT_BACKINV    = 12'h048;
   localparam logic [11:0] REG_CNT_PROBES     = 12'h04c;
   localparam logic [11:0] REG_CNT_CLEARS     = 12'h050;
+  localparam logic [11:0] REG_CNT_SYND_DROPS = 12'h058;
 
   localparam logic [31:0] ID_VALUE           = 32'h4347_4e01;
 
@@ -121,6 +122,14 @@ package cghn_tb_pkg;
   localparam int STATUS_WALK_BUSY     = 1;
   localparam int STATUS_SYND_VALID    = 2;
   localparam int STATUS_SYND_OVERFLOW = 3;
+
+  // Syndrome entries: gap after which an entry is never lost at its slot,
+  // and idle time after which every entry is logged or counted as lost
+  localparam int SYND_SLOT_GAP = 15 * N_CLUSTERS;
+  localparam int SYND_SETTLE   = 5 * (TRK_DEPTH + 3 * N_CLUSTERS) + 64;
+
+  // Identifier bit of an ingress entry whose slot lost the entry before it
+  localparam int SYND_IDENT_SLOT_LOST = 'h800;
 
   // Coherency state field values
   localparam int COH_FIELD_RESET_FENCED = 0;

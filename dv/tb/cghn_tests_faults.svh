@@ -64,6 +64,7 @@
     reg_read(REG_STATUS, status);
     while (status[STATUS_SYND_VALID]) begin
       if (status[STATUS_SYND_OVERFLOW]) begin
+        rm.synd_full_seen = 1'b1;
         if (synd_overflows++ == 0) begin
           $display("[%0d] syndrome log overflowed with %0d required entries awaited", cycle,
                    rm.synd_open());
@@ -134,6 +135,22 @@
     if (open != 0) fail($sformatf("%0d faults without their syndrome entry %s", open, when));
   endfunction
 
+  // Every entry that settled is logged or counted in CNT_SYND_DROPS, never
+  // both. Rules that no entry matched give the count, within the entries
+  // that may never have been made.
+  task automatic fault_check_drops(int full_other, int full_fence);
+    logic [31:0] drops;
+    int          lower;
+    int          upper;
+    reg_read(REG_CNT_SYND_DROPS, drops);
+    rm.synd_drop_bounds(full_other, full_fence, lower, upper);
+    $display("FAULTS drops %0d, expected %0d to %0d, guaranteed refusals %0d", drops, lower,
+             upper, rm.synd_kept_count);
+    if (int'(drops) < lower || int'(drops) > upper) begin
+      fail($sformatf("CNT_SYND_DROPS %0d, entries lost %0d to %0d", drops, lower, upper));
+    end
+  endtask
+
   // ==========================================================================
   // Fences
   // ==========================================================================
@@ -155,8 +172,12 @@
           $display("[%0d] FENCE cluster %0d, first missed wait at %0d", cycle, c,
                    cl[c].owed_since);
           void'(rm.expect_synd(1 << SYN_FENCE, -1, c, cl[c].fence_bits, -1, -1, 1'b1, "fence"));
-          void'(rm.expect_synd(1 << SYN_TIMEOUT, -1, c, -1, 0, -1, 1'b1, "timeout"));
-          repeat (3) void'(rm.expect_synd(1 << SYN_TIMEOUT, -1, c, -1, 0, -1, 1'b0, "timeout"));
+          void'(rm.expect_synd(1 << SYN_TIMEOUT, -1, c, -1, 0, -1, 1'b1, "timeout", 1'b0,
+                               SLOT_TIMEOUT));
+          repeat (3) begin
+            void'(rm.expect_synd(1 << SYN_TIMEOUT, -1, c, -1, 0, -1, 1'b0, "timeout", 1'b0,
+                                 SLOT_TIMEOUT));
+          end
         end
         if (cl[c].link == LINK_ON && cl[c].owed_since >= 0 &&
             cycle - cl[c].owed_since > fault_timeout + FENCE_SLACK) begin
@@ -335,6 +356,7 @@
     reg_write(REG_IRQ_ENABLE, 32'h3);
     reg_write(REG_CNT_ERRORS, 32'h0);
     reg_write(REG_CNT_FENCES, 32'h0);
+    reg_write(REG_CNT_SYND_DROPS, 32'h0);
     rm.synd_rules_on = 1'b1;
 
     // The reads that carry a duplicate ID wait on memory for longer than the
@@ -432,9 +454,11 @@
                cl[c].errors_seen[ERR_SET_FULL]);
     end
 
-    // Every fault has its entry, and the counters agree with the log
+    // Every fault has its entry, and the counters agree with the log. The
+    // scrubber stops first, because its queries keep entries from settling.
     fault_running = 1'b0;
-    cycles(DRAIN_PERIOD + 64);
+    reg_write(REG_CTRL, 32'h0);
+    cycles(DRAIN_PERIOD + 64 + SYND_SETTLE);
     for (int i = 0; i < 4; i++) begin
       fault_drain_log();
       cycles(SYND_DEFER / 4);
@@ -447,7 +471,7 @@
     reg_read(REG_CNT_FENCES, data);
     if (data != 32'(fault_fences)) fail($sformatf("CNT_FENCES %0d, fences seen %0d", data,
                                                   fault_fences));
-    // Entries lost to an overflow may be counted
+    // Entries that found the log full are counted
     reg_read(REG_CNT_ERRORS, data);
     if (data < 32'(synd_other) || (synd_overflows == 0 && data != 32'(synd_other))) begin
       fail($sformatf("CNT_ERRORS %0d, entries other than fences %0d, overflows seen %0d", data,
@@ -455,7 +479,7 @@
     end
     $display("FAULTS fences %0d log entries %0d fence entries %0d", fault_fences, synd_other,
              synd_fence);
-    reg_write(REG_CTRL, 32'h0);
+    fault_check_drops(int'(data) - synd_other, fault_fences - synd_fence);
     if (rm.header_misses != 0) begin
       rm.fail_at_end($sformatf("%0d log entries whose identifier or SYND1 differ, first: %s",
                                rm.header_misses, rm.header_example));
