@@ -140,12 +140,13 @@
   endtask
 
   task automatic test_ingress_errors();
-    line_key_t line;
-    int        ticket;
-    int        snoops;
-    int        reader;
-    fault_e    faults[4];
-    err_e      codes[4];
+    line_key_t   line;
+    int          ticket;
+    int          snoops;
+    int          reader;
+    fault_e      faults[4];
+    err_e        codes[4];
+    logic [31:0] data;
 
     make_pool(1, 8);
     reader = N_CLUSTERS > 2 ? 2 : 0;
@@ -160,7 +161,8 @@
     expect_syndrome(SYN_INGRESS, ERR_NO_CREDIT, 0, cl[0].results[ticket].txid, pool[5]);
     wait_until_joined(1);
 
-    // Cluster 1 owns the line dirty while cluster 0 sends bad requests
+    // Cluster 1 owns the line dirty while cluster 0 sends bad requests. They
+    // go out one slot gap apart, so the log keeps every entry.
     do_request(1, REQ_READ_UNIQUE, line, END_DATA, GRANT_UC, 1'b1);
     snoops = cl[1].snoops_seen;
     faults = '{FAULT_PARITY, FAULT_OPCODE, FAULT_OFFSET, FAULT_QUARTER};
@@ -168,6 +170,7 @@
     foreach (faults[i]) begin
       logic [3:0] op;
       op = faults[i] == FAULT_OPCODE ? 4'(8 + $urandom_range(7)) : 4'(REQ_READ_UNIQUE);
+      cycles(SYND_SLOT_GAP);
       ticket = cl[0].request(op, line, 1'b0, faults[i]);
       wait_done(0, ticket);
       expect_result(0, ticket, END_ERROR, GRANT_I, codes[i]);
@@ -175,6 +178,7 @@
     end
 
     // Parity is checked ahead of the opcode
+    cycles(SYND_SLOT_GAP);
     ticket = cl[0].request(4'(8 + $urandom_range(7)), line, 1'b0, FAULT_PARITY);
     wait_done(0, ticket);
     expect_result(0, ticket, END_ERROR, GRANT_I, ERR_PARITY);
@@ -190,6 +194,9 @@
 
     wait_quiet();
     check_syndromes();
+    cycles(SYND_SETTLE);
+    reg_read(REG_CNT_SYND_DROPS, data);
+    if (data != 32'h0) fail($sformatf("CNT_SYND_DROPS %0d with every entry logged", data));
     pass();
   endtask
 
@@ -526,11 +533,13 @@
     end
     reg_read(REG_IRQ_STATUS, data);
     if (data != 32'h0) fail($sformatf("IRQ_STATUS reset %h", data));
+    reg_read(REG_CNT_SYND_DROPS, data);
+    if (data != 32'h0) fail($sformatf("CNT_SYND_DROPS reset %h", data));
 
     // Unlisted offsets
     for (int i = 0; i < 4; i++) begin
       logic [11:0] addr;
-      addr = i == 0 ? 12'h02c : (i == 1 ? 12'h03c : (i == 2 ? 12'h058 : 12'hffc));
+      addr = i == 0 ? 12'h02c : (i == 1 ? 12'h03c : (i == 2 ? 12'h05c : 12'hffc));
       u_apb.read(addr, data, slverr);
       if (!slverr || data != 32'h0) fail($sformatf("unlisted offset %h read %h slverr %0d", addr,
                                                   data, slverr));
