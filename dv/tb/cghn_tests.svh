@@ -1632,6 +1632,7 @@
   `include "cghn_tests_fencewin.svh"
   `include "cghn_tests_rejoin.svh"
   `include "cghn_tests_rules.svh"
+  `include "cghn_tests_synd.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1677,6 +1678,7 @@
       "fault_fatal",
       "fault_dup_full_load",
       "fault_mix":                     test_faults(name);
+      "log_refusals":                  test_log_refusals();
       "case_fence_owner_update":       test_case_fence_owner_update();
       "case_fence_victim_owner":       test_case_fence_victim_owner();
       "stale_bits_short":              test_stale_bits_short();
