@@ -50,4 +50,7 @@ cghn_slc_mem.sv
 ../rtl/slc/cghn_slc_mem_r.sv
 ../rtl/slc/cghn_slc_mem_w.sv
 ../rtl/slc/cghn_slc_mem.sv
+../rtl/slc/assert/cghn_slc_mem_shadow_owt.svh
+../rtl/slc/assert/cghn_slc_mem_shadow_read.svh
+../rtl/slc/assert/cghn_slc_mem_shadow_order.svh
 cghn_slc_mem_props.sv
