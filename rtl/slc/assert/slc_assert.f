@@ -1,3 +1,4 @@
++incdir+rtl/slc/assert
 rtl/slc/assert/cghn_slc_data_chk.sv
 rtl/slc/assert/cghn_slc_ing_chk.sv
 rtl/slc/assert/cghn_slc_lbuf_chk.sv
