@@ -59,151 +59,27 @@ module cghn_slc_mem_chk
   // The disable iff samples the asynchronous reset, not a flop input.
   /* verilator lint_off SYNCASYNCNET */
 
+  `include "cghn_slc_mem_shadow_owt.svh"
+  `include "cghn_slc_mem_shadow_read.svh"
+
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned LINE_W = TAG_W + SET_W;
 
-  typedef logic [OWT_DEPTH-1:0] owt_vec_t;
-  typedef logic [LINE_W-1:0] line_t;
+  // Handshakes
+  logic                 w_fire;
+  line_t                aw_line;
 
-  logic                    ar_fire;
-  logic                    r_fire;
-  logic                    aw_fire;
-  logic                    w_fire;
-  logic                    b_fire;
-  owt_t                    aw_id;
-  owt_t                    b_id;
-  trk_t                    ar_entry;
-  trk_t                    r_entry;
-  line_t                   aw_line;
-  logic                    res_write;
-  line_t                   res_write_line;
-  line_t                   res_read_line;
-  owt_vec_t                res_write_older;
-  owt_vec_t                res_read_older;
-  owt_vec_t                b_vec;
+  // Write-back slots and W bursts
+  logic  [WB_DEPTH-1:0] slot_filled_q;
+  logic  [ COUNT_W-1:0] aw_count_q;
+  logic  [ COUNT_W-1:0] w_burst_count_q;
+  logic                 w_beat_q;
 
-  // Shadow state
-  owt_vec_t                owt_live_q;
-  owt_vec_t                owt_sent_q;
-  owt_vec_t                owt_slot_q;
-  owt_vec_t                owt_filled_q;
-  line_t                   owt_line_q      [OWT_DEPTH];
-  wb_t                     owt_wb_q        [OWT_DEPTH];
-  owt_vec_t                owt_older_q     [OWT_DEPTH];
-  owt_vec_t                read_older_q    [TRK_DEPTH];
-  trk_vec_t                read_queued_q;
-  trk_vec_t                read_sent_q;
-  trk_vec_t                read_beat_q;
-  logic     [WB_DEPTH-1:0] slot_filled_q;
-  logic     [ COUNT_W-1:0] aw_count_q;
-  logic     [ COUNT_W-1:0] w_burst_count_q;
-  logic                    w_beat_q;
-
-  assign ar_fire = slc_mem_arvalid && mem_slc_arready;
-  assign r_fire = mem_slc_rvalid && slc_mem_rready;
-  assign aw_fire = slc_mem_awvalid && mem_slc_awready;
-  assign w_fire = slc_mem_wvalid && mem_slc_wready;
-  assign b_fire = mem_slc_bvalid && slc_mem_bready;
-  assign aw_id = owt_t'(slc_mem_awid);
-  assign b_id = owt_t'(mem_slc_bid);
-  assign ar_entry = trk_t'(slc_mem_arid);
-  assign r_entry = trk_t'(mem_slc_rid);
+  assign w_fire  = slc_mem_wvalid && mem_slc_wready;
   assign aw_line = slc_mem_awaddr[ADDR_W-1:SET_LSB];
-  assign res_write = tag_res_valid_s3 && (tag_res_s3.victim_wb || tag_res_s3.mem_write);
-  assign res_write_line = {
-    tag_res_s3.victim_wb ? tag_res_s3.victim_tag : tag_res_s3.tag, tag_res_s3.set
-  };
-  assign res_read_line = {tag_res_s3.tag, tag_res_s3.set};
-  assign b_vec = b_fire ? owt_vec_t'(1) << b_id : '0;
-
-  // Older writes of a line without their response
-  for (genvar i = 0; i < OWT_DEPTH; i++) begin : g_older
-    assign res_write_older[i] = owt_live_q[i] && (owt_line_q[i] == res_write_line);
-    assign res_read_older[i]  = owt_live_q[i] && (owt_line_q[i] == res_read_line);
-  end
 
   // ==========================================================================
-  // Shadow state
+  // Write-back slots and W bursts
   // ==========================================================================
-
-  // A write is live from its table entry to its response handshake.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owt_live_q   <= '0;
-      owt_sent_q   <= '0;
-      owt_filled_q <= '0;
-    end else begin
-      owt_live_q <= (owt_live_q & ~b_vec) | (res_write ? table_alloc : '0);
-      owt_sent_q <= (owt_sent_q & ~b_vec) | (aw_fire ? owt_vec_t'(1) << aw_id : '0);
-      for (int i = 0; i < OWT_DEPTH; i++) begin
-        if (res_write && table_alloc[i]) begin
-          owt_filled_q[i] <= !tag_res_s3.victim_wb;
-        end else if (dat_wb_done_valid && owt_slot_q[i] && (owt_wb_q[i] == dat_wb_done_slot)) begin
-          owt_filled_q[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < OWT_DEPTH; i++) begin
-      if (res_write && table_alloc[i]) begin
-        owt_line_q[i] <= res_write_line;
-        owt_slot_q[i] <= tag_res_s3.victim_wb;
-        owt_wb_q[i]   <= tag_res_s3.wb_slot;
-      end
-    end
-  end
-
-  // An older write leaves the masks at its response, before its index can
-  // be taken again.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < OWT_DEPTH; i++) begin
-        owt_older_q[i] <= '0;
-      end
-      for (int e = 0; e < TRK_DEPTH; e++) begin
-        read_older_q[e] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < OWT_DEPTH; i++) begin
-        if (res_write && table_alloc[i]) begin
-          owt_older_q[i] <= res_write_older & ~b_vec;
-        end else begin
-          owt_older_q[i] <= owt_older_q[i] & ~b_vec;
-        end
-      end
-      for (int e = 0; e < TRK_DEPTH; e++) begin
-        if (tag_res_valid_s3 && tag_res_s3.mem_read && (trk_t'(tag_res_s3.entry) == trk_t'(e))) begin
-          read_older_q[e] <= res_read_older & ~b_vec;
-        end else begin
-          read_older_q[e] <= read_older_q[e] & ~b_vec;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_queued_q <= '0;
-      read_sent_q   <= '0;
-      read_beat_q   <= '0;
-    end else begin
-      if (tag_res_valid_s3 && tag_res_s3.mem_read) begin
-        read_queued_q[trk_t'(tag_res_s3.entry)] <= 1'b1;
-      end
-      if (ar_fire) begin
-        read_queued_q[ar_entry] <= 1'b0;
-        read_sent_q[ar_entry]   <= 1'b1;
-      end
-      if (r_fire) begin
-        read_beat_q[r_entry] <= !mem_slc_rlast;
-        if (mem_slc_rlast) begin
-          read_sent_q[r_entry] <= 1'b0;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,7 +156,7 @@ module cghn_slc_mem_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
     tag_res_valid_s3 && tag_res_s3.mem_read |->
-        !read_queued_q[trk_t'(tag_res_s3.entry)] && !read_sent_q[trk_t'(tag_res_s3.entry)])
+        !read_pending_q[trk_t'(tag_res_s3.entry)] && !read_sent_q[trk_t'(tag_res_s3.entry)])
   else $error("cghn_slc_mem: second read for a tracker entry");
 
   assert property (@(posedge clk) disable iff (!rst_n) read_push |-> read_push_ready)
@@ -327,7 +203,7 @@ module cghn_slc_mem_chk
   // ==========================================================================
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    ar_fire |-> read_queued_q[ar_entry] && (32'(slc_mem_arid) < TRK_DEPTH))
+    ar_fire |-> read_pending_q[ar_entry] && (32'(slc_mem_arid) < TRK_DEPTH))
   else $error("cghn_slc_mem: AR for an entry without a read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
