@@ -271,6 +271,23 @@ top-level tests only, not in the unit testbenches. With them bound,
 at the min and default builds in both simulators, and all eight runs passed.
 The other lines of ``top.list`` have not been run with them.
 
+The memory port's checker ``cghn_slc_mem_chk``, the twin
+``cghn_slc_mem_formal_sva`` and the proof's property module
+``cghn_slc_mem_props`` keep one copy of their shadow state of the port, in
+three files of ``rtl/slc/assert`` that each module includes in its body. The
+files and the modules that include them are listed below.
+
+=================================  ==========================================  ==============================
+File                               Holds                                       Included by
+=================================  ==========================================  ==============================
+``cghn_slc_mem_shadow_owt.svh``    handshakes, decoded results and the         all three
+                                   outstanding-write table
+``cghn_slc_mem_shadow_read.svh``   reads per tracker entry and the older       ``cghn_slc_mem_chk``,
+                                   writes each waits for                       ``cghn_slc_mem_props``
+``cghn_slc_mem_shadow_order.svh``  read lines and errors, walk flags, AW       ``cghn_slc_mem_formal_sva``,
+                                   order, the W register, the last R and B     ``cghn_slc_mem_props``
+=================================  ==========================================  ==============================
+
 3 Unit testbenches
 ==================
 
@@ -636,7 +653,10 @@ own.
 Each property below is an immediate assertion in the proof's property module
 (``formal/cghn_slc_mem_props.sv`` and ``formal/cghn_slc_tracker_props.sv``)
 and a concurrent assertion in the bound checker named, which runs in every
-top-level test at every build. The properties are listed below.
+top-level test at every build. The memory port's property module takes its
+shadow state from the include files of section 2.2, so the proof and the
+checkers in simulation track the port with the same logic. The properties
+are listed below.
 
 ========  ==========  ======================================================  ===============================
 Unit      Task        Property                                                Checker in simulation
