@@ -267,9 +267,10 @@ Checker                          Holds
 The last two checkers hold the properties of the proofs in section 6 and are
 bound by ``rtl/slc/assert/cghn_slc_formal_bind.sv``. They run in the
 top-level tests only, not in the unit testbenches. With them bound,
-``make test-top`` has run ``smoke_write_read`` and ``random_mix`` with seed 1
-at the min and default builds in both simulators, and all eight runs passed.
-The other lines of ``top.list`` have not been run with them.
+``make test-top`` ran the default and min lines of ``top.list`` and
+``smoke_write_read`` at the max build in both simulators at commit f20292d,
+and all 170 runs passed. The mid lines and the other max lines of
+``top.list`` have not been run with them.
 
 The memory port's checker ``cghn_slc_mem_chk``, the twin
 ``cghn_slc_mem_formal_sva`` and the proof's property module
@@ -723,3 +724,10 @@ slice's tasks is therefore given, and the proofs count as not passed until
 ``make formal`` passes on a machine of normal load. The slice's four tasks
 add to the proofs that run at once, so that run must also show whether the
 home node's proofs still finish within the limit beside them.
+
+``FORMAL_JOBS=2 FORMAL_TIMEOUT=2400 make formal`` then passed every task of
+every proof at commit 3553325, in 12 minutes under a load average of about
+40 on eight cores. The memory port's ``reads`` and ``writes`` tasks took
+279 s and 496 s, and the slowest task, ``reads`` of the home node's
+``cghn_mem``, took 720 s, so the same run with the default limit would have
+failed.
