@@ -80,13 +80,6 @@ it without failing.
        checker. The progress of a memory
        read is not proved, because a read behind a blocked queue head waits
        for a B while the park is full.
-   * - Slice proofs not passed under ``make formal``
-     - The five runs of ``FORMAL_JOBS=2 make formal`` made for the slice's
-       proofs ran on a machine with a load average of 40 to 80 and failed on
-       time-outs, in the slice's two proofs and in four of the home node's
-       (test plan, section 6.2). The proofs have not yet passed under the
-       target, and the target fails until a run on a machine of normal load
-       passes.
    * - Data array banks
      - The interface specification gives no mapping of lines to the banks
        of the data array. ``fill_bank_busy`` takes the bank from set bits

@@ -630,7 +630,7 @@ for requests whose op was sent, response completions only for responses on
 offer, and walk write-backs only with a free walk entry and a slot of their
 own.
 
-5.1 Properties
+6.1 Properties
 --------------
 
 Each property below is an immediate assertion in the proof's property module
@@ -679,7 +679,7 @@ an older write of its line, a read that does not wait either, a request that
 does not wait for the tail of its ID, a lock CAM that leaves out the walk
 entries and an AW register that loads only when it is empty.
 
-5.2 Depths and runs
+6.2 Depths and runs
 -------------------
 
 Every task is a bounded model check from reset, not a full proof. The depths
@@ -694,12 +694,8 @@ Proof                  Task        Depth
 ``cghn_slc_tracker``   ``locks``   9
 =====================  ==========  =====
 
-``FORMAL_JOBS=2 make formal`` was run five times on a shared machine with a
-load average between 40 and 80 on eight cores. Each run failed on
-time-outs. Neither slice proof finished within ``FORMAL_TIMEOUT``, and
-neither did the home node's ``cghn_mem``, ``cghn_tracker``, ``cghn_ingress``
-and ``cghn_rr_arb`` proofs, while the other five passed. No run time of the
-slice's tasks is therefore given, and the proofs count as not passed until
-``make formal`` passes on a machine of normal load. The slice's four tasks
-add to the proofs that run at once, so that run must also show whether the
-home node's proofs still finish within the limit beside them.
+``make formal`` passed every task of both blocks on an idle machine, in
+101 s of wall time for all eleven proofs at once, with the slice's four tasks
+among them. Five earlier runs with ``FORMAL_JOBS=2`` on a machine with a load
+average of 40 to 80 failed on time-outs, in the slice's two proofs and in four
+of the home node's, so ``make ci`` runs the proofs first and alone.
