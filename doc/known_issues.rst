@@ -23,7 +23,15 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
    * - Cell count
      - ``make synth`` counts 276,191 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
-       send ports and the per-cluster data queues take most of them.
+       send ports and the per-cluster data queues take most of them
+       (microarchitecture section 10). At the max build the memory port's
+       read queue (128 entries of 39 bits, 4,992 bits) stays in flops,
+       although it is past the 4,096 bits from which a FIFO of one write and
+       one read a cycle belongs behind the RAM wrapper. Its head is compared
+       with the write table in the cycle that it is read, and the wrapper
+       gives the word a cycle after the address, so the move needs a head
+       register ahead of the compare. That is a change of the RTL and has not
+       been made. The max build is not synthesized by ``make synth``.
    * - Leave races at the default build
      - The ``leave_race_*`` tests run at the min build only. At the default
        build a run takes about 130,000 cycles and passes the 300 s test limit

@@ -566,34 +566,37 @@ it. Flops and macros are counted by their instance names, and every other
 cell is counted with the unit whose flops, macros or output ports it drives.
 A cell that drives those of several units is counted with the unit whose
 flops or input ports drive it, and the cells that neither rule places in one
-unit are listed as between units. The table was measured on the RTL before
-the syndrome drop count was added, which ``make synth`` now gives as 276,191
-cells in all, and was not split again.
+unit are listed as between units. The total is the cell count that
+``make synth`` reports.
 
 =========================  =========  ========  ======
 Unit                           Cells     Flops  Macros
 =========================  =========  ========  ======
-Ingress checker               44,649    12,101       0
-Transaction tracker           86,648    11,083       0
-Snoop filter                  14,052     1,651      12
-Snoop engine                  80,811    10,248       0
-Scrubber                       4,369       966       0
-Memory port                   20,351     5,074       0
-Data buffer                    5,910        42       8
-Response return               12,020     3,090       0
-Fence and error control        4,183     1,268       0
-Registers                      2,478       325       0
+Ingress checker               44,577    12,119       0
+Transaction tracker           86,768    11,083       0
+Snoop filter                  13,910     1,651      12
+Snoop engine                  80,175    10,260       0
+Scrubber                       4,306       966       0
+Memory port                   20,394     5,074       0
+Data buffer                    6,014        42       8
+Response return               12,092     3,090       0
+Fence and error control        4,190     1,268       0
+Registers                      2,668       362       0
 Reset synchronizer                 4         2       0
-Between units                  1,113         0       0
+Between units                  1,093         0       0
 =========================  =========  ========  ======
-Total                        276,588    45,850      20
+Total                        276,191    45,917      20
 =========================  =========  ========  ======
 
-The tracker entries and the snoop engine's entries and send ports take most
-of the cells. About half of the ingress flops hold the clusters' WDAT beat
-FIFOs, four beats of 265 bits for each cluster. Each FIFO takes one write and
-one read a cycle and stays below the 4,096 bits from which the RAM wrappers
-use macros, so no flop array of one write and one read a cycle is past the
-threshold at the default build. At the max build the memory port's read
-queue (128 entries of 39 bits, 4,992 bits) is past it and stays in flops.
+The tracker entries and the snoop engine's entries and send ports take 60%
+of the cells. About half of the ingress flops (6,360 of 12,119) hold the
+clusters' WDAT beat FIFOs, four beats of 265 bits for each cluster. Every
+flop FIFO takes one write and one read a cycle, and the RAM wrappers use
+macros from 4,096 bits on. At the default build the largest FIFO is the
+memory port's read queue of 64 entries of 38 bits (2,432 bits), so no flop
+array of one write and one read a cycle is past the threshold. At the max
+build that queue holds 128 entries of 39 bits (4,992 bits), which is past
+it, and it stays in flops. Its head is compared with the write table in the
+cycle that it is read, and a wrapper gives its word a cycle after the
+address.
 
