@@ -32,10 +32,17 @@ set output_delay_min  -20
 set port_load           4
 set port_driver       BUFx2_ASAP7_75t_R
 
+# The neighbours launch through a clock tree like this one, so their early
+# inputs come no sooner than its early latency at the fast corner (262 ps
+# after clock tree synthesis), rounded down. Without it, hold repair pads
+# every input path by the whole tree.
+set neighbour_latency_min 250
+
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
+set_input_delay  -min [expr {$input_delay_min + $neighbour_latency_min}] \
+                 -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
