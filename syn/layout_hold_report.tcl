@@ -3,14 +3,15 @@
 # ============================================================================
 
 # The caller names the saved step in CGHN_HOLD_STAGE (a results file without
-# its extension) and the report in CGHN_HOLD_REPORT.
+# its extension) and the report in CGHN_HOLD_REPORT. CGHN_HOLD_CORNER picks
+# another corner than the fast one.
 source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(CGHN_HOLD_STAGE)
 load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 estimate_parasitics -placement
 
-set corner  BC
+set corner  [expr {[info exists ::env(CGHN_HOLD_CORNER)] ? $::env(CGHN_HOLD_CORNER) : {BC}}]
 set margin  $::env(HOLD_SLACK_MARGIN)
 set report  [open $::env(CGHN_HOLD_REPORT) w]
 
