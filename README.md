@@ -139,9 +139,9 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
 | Worst setup slack at 333 MHz, slow corner | 0 ps or more | +0.3 ps | `make synth` |
 | Cells at the default build | | 276,191 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 872.1 ps and 1,363.0 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 56.6 ps and 20.8 ps | `make pnr` |
-| Layout, 16-entry tracker: hold buffers | | 52,568 | `make pnr` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 963.4 ps and 1,402.7 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 56.8 ps and 17.9 ps | `make pnr` |
+| Layout, 16-entry tracker: hold buffers | | 16,927 | `make pnr` |
 | Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
@@ -153,12 +153,13 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 The proof of the synthesized netlist takes the reset synchronizer apart: it
 is proved alone, and the design is proved with it and the RAM macros as
 boxes compared at their pins. The SDC gives setup and hold their own clock
-uncertainty (50 ps and 10 ps), so the layout meets hold after 52,568 hold
-buffers, where one uncertainty of 50 ps took 100,522. In that run the proof
-of the synthesized netlist ran out of its wall budget of 1,500 s under a
-machine load of about 80, and `make pnr-lec` then proved both netlists of
-the same layout with a budget of 3,600 s (`LEC_WALL_SECONDS`). `make gates`
-passed on that netlist.
+uncertainty (50 ps and 10 ps) and adds the neighbours' clock tree (250 ps)
+to the early bound of the inputs, so the layout meets hold after 16,927 hold
+buffers. It took 52,568 with an early input bound of 50 ps, and 100,522
+when setup and hold also shared one uncertainty of 50 ps
+(`doc/known_issues.rst`). Both proofs of the run in the table passed within
+a wall budget of 2,400 s (`make pnr LEC_WALL_SECONDS=2400`), and
+`make gates` passed on that netlist.
 
 `make regress` ran in the four-state simulator on the present RTL: 80 of 80
 runs at the min build, 90 of 90 at the default build and 90 of 90 at the
