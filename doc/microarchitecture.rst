@@ -584,7 +584,6 @@ Fence and error control        4,190     1,268       0
 Registers                      2,668       362       0
 Reset synchronizer                 4         2       0
 Between units                  1,093         0       0
-=========================  =========  ========  ======
 Total                        276,191    45,917      20
 =========================  =========  ========  ======
 
