@@ -542,7 +542,7 @@ test-top: $(ORDERED_TOP)
 # has the form of the top-level list and is run by the same rules.
 REGRESS_TESTS     := dv/tests/regress.list
 SLC_REGRESS_TESTS := dv/slc/tests/regress.list
-REGRESS_SIMS      ?= verilator
+REGRESS_SIMS      ?= verilator fourstate
 
 regress:
 	@$(MAKE) test-top TOP_TESTS=$(REGRESS_TESTS) SLC_TESTS=$(SLC_REGRESS_TESTS) \
