@@ -87,26 +87,29 @@ endef
 # ============================================================================
 
 help:
-	@echo "make ci            lint, test and elab, as CI runs them"
-	@echo "make lint          Verilator and slang on every shipped build"
-	@echo "make test          unit and top-level tests in both simulators"
-	@echo "make test-unit     unit testbenches only"
-	@echo "make test-top      top-level tests only"
-	@echo "make regress       random tests on many seeds, outside CI"
-	@echo "make coverage      line, branch and cover-point coverage of the RTL"
-	@echo "make formal        formal proofs"
-	@echo "make elab          synthesis lint of every shipped build"
-	@echo "make synth         synthesis and timing of the full-size design"
-	@echo "make synth-slc     synthesis and timing of the system cache slice"
-	@echo "make pnr           place and route"
-	@echo "make pnr-lec       equivalence of the last layout alone"
-	@echo "make gates         netlist of make pnr: reset from X and one test"
-	@echo "make model         protocol models"
-	@echo "make mutants       every row of the mutant table"
-	@echo "make mutants-slc   every row of the slice's mutant table"
-	@echo "make mutants-ci    the mutant rows of both tables marked for CI"
-	@echo "make measure       the measured targets, one figure a line"
-	@echo "make tools-check   the tools that CI needs, with their versions"
+	@echo "make ci                    formal, lint, elab, test, CI mutants and coverage, as CI runs them"
+	@echo "make lint                  Verilator and slang on every shipped build"
+	@echo "make test                  unit and top-level tests in both simulators"
+	@echo "make test-unit             unit testbenches only"
+	@echo "make test-top              top-level tests only"
+	@echo "make regress               random tests on many seeds, outside CI"
+	@echo "make coverage              line, branch and cover-point coverage of the RTL"
+	@echo "make coverage-report-home  the home node's coverage against its target"
+	@echo "make coverage-report-slc   the slice's coverage against its target"
+	@echo "make formal                formal proofs"
+	@echo "make elab                  synthesis lint of every shipped build"
+	@echo "make synth                 synthesis and timing of the full-size design"
+	@echo "make synth-slc             synthesis and timing of the system cache slice"
+	@echo "make pnr                   place and route"
+	@echo "make pnr-lec               equivalence of the last layout alone"
+	@echo "make gates                 netlist of make pnr: reset from X and one test"
+	@echo "make model                 protocol models"
+	@echo "make mutants               every row of the mutant table"
+	@echo "make mutants-slc           every row of the slice's mutant table"
+	@echo "make mutants-ci            the mutant rows of both tables marked for CI"
+	@echo "make mutants-ci-slc        the slice's mutant rows marked for CI"
+	@echo "make measure               the measured targets, one figure a line"
+	@echo "make tools-check           the tools that CI needs, with their versions"
 	@echo "Options: TEST=name, SIMS='verilator fourstate', TEST_TIMEOUT=seconds"
 
 # ============================================================================
@@ -539,7 +542,7 @@ test-top: $(ORDERED_TOP)
 # has the form of the top-level list and is run by the same rules.
 REGRESS_TESTS     := dv/tests/regress.list
 SLC_REGRESS_TESTS := dv/slc/tests/regress.list
-REGRESS_SIMS      ?= verilator
+REGRESS_SIMS      ?= verilator fourstate
 
 regress:
 	@$(MAKE) test-top TOP_TESTS=$(REGRESS_TESTS) SLC_TESTS=$(SLC_REGRESS_TESTS) \
