@@ -81,7 +81,7 @@ it without failing.
        read is not proved, because a read behind a blocked queue head waits
        for a B while the park is full.
        At the proof's four tracker entries the outstanding-write table's
-       source index has two bits, so write-back slots 4 to 7 alias slots 0
+       index of entry or slot has two bits, so write-back slots 4 to 7 alias slots 0
        to 3 in the RTL and in the proof's shadow alike, and the proof's
        check of write-back slot fills is weaker than at the shipped builds,
        whose index is wide enough for all eight slots.
