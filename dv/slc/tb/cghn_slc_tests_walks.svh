@@ -736,6 +736,10 @@
         "table_write_full_miss_alloc": test_table_write_full_miss_alloc();
         "table_write_full_miss_noalloc": test_table_write_full_miss_noalloc();
         "table_victim_wb":             test_table_victim_wb();
+        "table_hit_rereference":       slc_table::test_table_hit_rereference();
+        "table_miss_keeps_set":        slc_table::test_table_miss_keeps_set();
+        "table_write_miss_mem_b":      slc_table::test_table_write_miss_mem_b();
+        "table_victim_errors":         slc_table::test_table_victim_errors();
         "same_line_write_read":        test_same_line_write_read();
         "same_line_read_write":        test_same_line_read_write();
         "same_line_write_write":       test_same_line_write_write();
