@@ -64,8 +64,11 @@
     // ==========================================================================
 
     // Each set is filled with dirty lines of partition 0 at value 2, the line
-    // of way 0 is hit, and one allocation follows. The hit line has the
-    // lowest value, so the victim is way 1 and the hit line still hits.
+    // of way 0 is hit, and WAYS allocations follow. The first takes way 1
+    // and ages the hit line to 1, the next replace ways 2 and up, and the
+    // last ages the hit line to 2 beside new lines at 3, so it takes way 1
+    // again. Only an allocated value of 2 and a hit value of 0 keep the hit
+    // line, whose eviction would show as its write-back.
     static task test_table_hit_rereference();
       int kinds;
       start_block();
@@ -90,9 +93,9 @@
           default: do_read(2, line_at(set, 0), out_of_range_part(), 4'h0);
         endcase
 
-        do_read(3, line_at(set, WAYS));
+        for (int tag = WAYS; tag < 2 * WAYS; tag++) do_read(3, line_at(set, tag));
         do_read(4, line_at(set, 0));
-        do_read(4, line_at(set, WAYS));
+        do_read(4, line_at(set, 2 * WAYS - 1));
       end
       wait_quiet();
       check_write_backs();
