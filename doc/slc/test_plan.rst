@@ -38,6 +38,9 @@ Part                             Function
 ``cghn_slc_tests_walks.svh``     partition, walk, log and throughput tests
 ``cghn_slc_tests_corner.svh``    reserved partition words, the lost count held at its
                                  limit, fills against a busy data array
+``cghn_slc_tests_table.svh``     request table rows: hit re-reference values, sets kept
+                                 by misses that do not allocate, B after the memory B,
+                                 victims of failed write-backs and fills
 ===============================  ==========================================================
 
 A test is chosen with ``+test=NAME`` and seeded with ``+seed=N``, so one seed
@@ -330,28 +333,65 @@ Test                               Runs               Checks                    
                                    max                partition out of range, ``WALK_BUSY``, ``WALK_DONE``
                                                       and the interrupt, counter clears
 ``table_read_hit``                 default            read hits in every accepted form, from another        5.1, 6.2
-                                                      partition and without the allocate hint
+                                   min                partition and without the allocate hint
+                                   mid
+                                   max
 ``table_write_full_hit``           default            full-line write hits, INCR and WRAP, without the      6.2
-                                                      allocate hint
+                                   min                allocate hint
+                                   mid
+                                   max
 ``table_write_part_hit``           default            partial write hits of one beat and of two beats with  5.3, 6.2
-                                                      strobe holes, merged bytes read back
+                                   min                strobe holes, merged bytes read back
+                                   mid
+                                   max
 ``table_write_part_miss``          default            partial write misses, an empty beat among them,       6.2
-                                                      written to memory with their strobes and not
-                                                      allocated
+                                   min                written to memory with their strobes and not
+                                   mid                allocated
+                                   max
 ``table_read_miss_alloc``          default            allocating read misses of two partitions, the read    6.1, 7.2
-                                                      hint alone, and a partition of one way
+                                   min                hint alone, and a partition of one way
+                                   mid
+                                   max
 ``table_read_miss_noalloc``        default            each reason not to allocate a read (slice off,        6.1
                                    min                partition off, no read allocation, no hint,
-                                   max                partition out of range, no ways, limit 0), for a
-                                                      first and a repeated read
+                                   mid                partition out of range, no ways, limit 0), for a
+                                   max                first and a repeated read
 ``table_write_full_miss_alloc``    default            full-line write misses that allocate without a        6.1, 6.2
-                                                      memory write, INCR and WRAP
+                                   min                memory write, INCR and WRAP
+                                   mid
+                                   max
 ``table_write_full_miss_noalloc``  default            the same reasons for full-line writes, each written   6.1
-                                                      to memory
+                                   min                to memory
+                                   mid
+                                   max
 ``table_victim_wb``                default            dirty victims written back with their value, clean    6.2, 7.2
                                    min                victims dropped
                                    mid
                                    max
+``table_hit_rereference``          default            a set of dirty lines at value 2 whose first way is    6.1, 6.2,
+                                   min                hit by a read, a full-line write, a partial write, a  7.2, 7.3
+                                   mid                disabled partition with the slice off and an
+                                   max                out-of-range partition (not at the max build), then
+                                                      WAYS allocations: way 1 is the victim of the first
+                                                      and the last, so the hit and allocated values are 0
+                                                      and 2, the hit line still hits, occupancy and
+                                                      counts of both partitions
+``table_miss_keeps_set``           default            a full set of dirty lines meets every kind of miss    6.1, 6.2,
+                                   min                that does not allocate (no hint on a read and on a    7.2
+                                   mid                write, a partial write, partition off, no write
+                                   max                allocation, no ways, limit 0, slice off, out of
+                                                      range): the next allocation still takes way 1, and
+                                                      every other line still hits
+``table_write_miss_mem_b``         default            full-line writes that may not allocate and partial    6.2, 9.1
+                                   min                write misses, with memory B 60 to 80 cycles after
+                                   mid                the data, first OKAY and then an error: upstream B
+                                   max                only after the memory B of its line, SLVERR and a
+                                                      WRITE log entry for the error
+``table_victim_errors``            default            a dirty victim whose write-back fails (a WRITEBACK    6.2, 6.3,
+                                   min                entry with ID and user zero, its request OKAY), and   6.4, 9.1
+                                   mid                a failed allocating read over a dirty victim (victim
+                                   max                written back, way invalid again, occupancy back, the
+                                                      next allocation of the set in that way)
 ``same_line_write_read``           default            a read offered once a write of its line is accepted,  5.4, 12
                                                       over hits, misses, one-beat writes and one ID,
                                                       memory latency 30 to 60
@@ -369,8 +409,8 @@ Test                               Runs               Checks                    
                                    min                0 to 9 cycles before a read miss of the set
 ``failed_fill_waiting``            default            failed allocating reads with a read, a write or both  6.3, 9.1,
                                    min                waiting on the line, a failed read that does not      9.2
-                                                      allocate and a failed partial write: SLVERR, log
-                                                      entries and the ``LOGGED`` interrupt
+                                   mid                allocate and a failed partial write: SLVERR, log
+                                   max                entries and the ``LOGGED`` interrupt
 ``refused_forms``                  default            thirteen refused forms between legal requests of the  5.2, 9.1
                                    min                same IDs: DECERR or SLVERR, a log entry with ID,
                                                       partition and address, and order kept
@@ -483,6 +523,36 @@ its rows in both simulators, and every run passed. ``fill_bank_busy`` also
 passed seeds 2 to 5 at the default and min builds in the four-state
 simulator, run outside make. ``make coverage-report-slc`` was not run with
 them.
+
+Every row of the outcome table of interface section 6.2 that a served
+request reaches runs at all four builds, with the victim write-back and the
+failed fill. The tests ``table_*`` and ``failed_fill_waiting`` check the
+data, the response, the memory traffic and the partition counters of each
+row. Four tests in ``cghn_slc_tests_table.svh`` check what those leave out:
+the re-reference values that a hit and an allocation set, a set that a miss
+without allocation leaves alone, a B that waits for the memory B, and the
+victims of a failed write-back and of a failed fill. The tag state shows at
+the ports through the victim choice, because the write-back of a dirty
+victim and the hits that follow name the way that was taken.
+
+``make -j2 test-top TOP_TESTS=build/empty.list SLC_TESTS=FILE`` ran, in
+both simulators, the 24 runs of the table tests at the min, mid and max
+builds that ``top.list`` did not hold before, and the 16 runs of the four
+new tests at the four builds. All 80 runs passed, at a machine load average
+of 30 to 65. Their times are listed below, summed over the runs of each
+simulator. The two-state times are those that the model prints, and the
+four-state times run from the creation of each log to its last line and
+include the compile of each run.
+
+===============================  =========  ==============  ==============  ================
+Runs                             Lines      Two-state wall  Two-state CPU   Four-state wall
+===============================  =========  ==============  ==============  ================
+table tests, min, mid and max    24         217 s           115 s           324 s
+new tests, four builds           16         264 s           121 s           255 s
+===============================  =========  ==============  ==============  ================
+
+``make test``, ``make ci`` and ``make coverage-report-slc`` were not run
+with these lines of ``top.list``.
 
 4.1 Builds
 ----------
