@@ -101,6 +101,15 @@ it without failing.
        least 16 cycles apart and no walk runs (interface section 7.5). Under
        traffic it checks data, order, the limit and the mask, and the
        decision order of different lines is free.
+   * - B ahead of the memory B in random runs
+     - The reference model takes a memory write when its data arrives, so
+       in the random tests an upstream B given before the memory B of a
+       write that goes to memory would pass. ``table_write_miss_mem_b``
+       checks that order for the directed cases only.
+   * - Partition counters of the table tests
+     - ``table_read_hit`` reads the hit and miss counters of partitions 0
+       and 1 only, so its hit from the last partition is checked against
+       the counters at the min build alone.
    * - Protocol model cuts
      - The per-line model runs no configuration that combines three entries
        or two IDs with partial writes, failed fills or the walk, checks the
