@@ -771,6 +771,12 @@
         "part_reserved_words":         test_part_reserved_words();
         "log_lost_hold":               test_log_lost_hold();
         "fill_bank_busy":              test_fill_bank_busy();
+        "probe_owt_full":              slc_probe::test_probe_owt_full();
+        "probe_wb_w_stall":            slc_probe::test_probe_wb_w_stall();
+        "probe_wb_slots_full":         slc_probe::test_probe_wb_slots_full();
+        "probe_line_chain":            slc_probe::test_probe_line_chain();
+        "probe_refused_order":         slc_probe::test_probe_refused_order();
+        "probe_rb_stall":              slc_probe::test_probe_rb_stall();
         default: begin
           fail($sformatf("unknown test %s", name));
           $display("TEST FAILED");
