@@ -186,7 +186,9 @@
       check_part(0);
       wb_error_waiting();
       fill_error_dirty_victim();
+      two_write_backs();
       check_part(0);
+      check_part(1);
       flush_check();
       pass();
     endtask
@@ -256,6 +258,43 @@
       do_read(5, line_at(303, 0), 0, 4'h0);
     endtask
 
+    // A line is written back, allocated again by a full-line write and
+    // evicted again while memory holds the B of the first write-back, so
+    // the second write-back must wait for that B. Partition 1 may allocate
+    // only into the way that the write takes.
+    static task two_write_backs();
+      cghn_slc_txn first_new;
+      cghn_slc_txn again;
+      cghn_slc_txn second_new;
+      cghn_slc_txn reread;
+      longint      hold_end;
+      fill_set_dirty(305);
+      wait_quiet();
+      set_part(1, 1'b1, 1'b1, 1'b1, 2, -1);
+      u_mem.b_valid_pct = 0;
+      fork
+        begin
+          cycles(3000);
+          u_mem.b_valid_pct = 100;
+          hold_end = cycle;
+        end
+      join_none
+      first_new = issue_read(1, line_at(305, WAYS));
+      wait_done(first_new);
+      cycles(RETIRE_CYCLES);
+      again = issue_write(2, line_at(305, 0));
+      wait_done(again);
+      cycles(RETIRE_CYCLES);
+      second_new = issue_read(3, line_at(305, WAYS + 1), 1);
+      wait_done(second_new);
+      cycles(RETIRE_CYCLES);
+      reread = issue_read(4, line_at(305, 0), 0, 4'h0);
+      wait_done(reread);
+      cycles(RETIRE_CYCLES);
+      $display("two write-backs: second eviction accepted in cycle %0d, memory B held until cycle %0d",
+               second_new.accept_cycle, hold_end);
+    endtask
+
     // ==========================================================================
     // Every write-back slot full
     // ==========================================================================
@@ -317,7 +356,8 @@
     // TRK_DEPTH + 8 requests of one line from four IDs are offered at once.
     // The first half find the line absent and do not allocate, so each goes
     // to memory behind the one before, then an allocating read takes the
-    // line and the rest hit it.
+    // line and the rest hit it. A refused read and a refused write of the
+    // line on other IDs are offered three quarters of the way in.
     static function cghn_slc_txn chain_request(addr_t line, int id, logic [3:0] cache);
       cghn_slc_txn t;
       addr_t       addr;
@@ -348,8 +388,27 @@
       endcase
     endfunction
 
+    // A refused request ends before the last request of its line that was
+    // accepted ahead of it
+    static function void check_refusal_ahead(cghn_slc_txn refused, cghn_slc_txn chain[$]);
+      longint last_done;
+      last_done = -1;
+      foreach (chain[i]) begin
+        if (chain[i].seq < refused.seq && chain[i].done_cycle > last_done) begin
+          last_done = chain[i].done_cycle;
+        end
+      end
+      if (refused.done_cycle > last_done) begin
+        fail($sformatf("%s accepted in cycle %0d ended in cycle %0d, after every request of its line accepted ahead of it (last %0d)",
+                       refused.name(), refused.accept_cycle, refused.done_cycle, last_done));
+      end
+    endfunction
+
     static task test_probe_line_chain();
       cghn_slc_txn chain[$];
+      cghn_slc_txn bad_read;
+      cghn_slc_txn bad_write;
+      log_entry_t  expected[$];
       addr_t       line;
       int          count;
       start_block();
@@ -370,10 +429,26 @@
         else if (i == count / 2) t = make_read(i % 4, line, 0, 4'hf);
         else t = chain_request(line, i % 4, 4'($urandom));
         chain.push_back(issue(t));
+
+        // Refused requests of the line on IDs of their own
+        if (i == 3 * count / 4) begin
+          bad_read  = issue(make_read(9, line, 0, 4'hf, 1, INCR, 4));
+          bad_write = issue(make_write(10, line | 40'h20, 0, 4'hf, 1, INCR));
+        end
       end
       foreach (chain[i]) wait_done(chain[i], 60000);
+      wait_done(bad_read);
+      wait_done(bad_write);
       check_live_peak("one-line chain");
       cycles(RETIRE_CYCLES);
+
+      // Neither refusal waits for the chain of its line
+      check_refusal_ahead(bad_read, chain);
+      check_refusal_ahead(bad_write, chain);
+      expected.push_back('{cause: CAUSE_FORM, id: 9, user: 0, addr: line});
+      expected.push_back('{cause: CAUSE_FORM, id: 10, user: 0, addr: line | 40'h20});
+      check_log_set(expected);
+      check_log_count(0);
       u_master.r_ready_pct = 100;
       u_master.b_ready_pct = 100;
       do_read(5, line);
@@ -479,8 +554,8 @@
       traffic_ids    = 8;
       write_pct      = 50;
       full_pct       = 50;
-      refuse_pct     = 0;
-      other_user_pct = 0;
+      refuse_pct     = 10;
+      other_user_pct = 10;
 
       u_master.r_ready_pct = 0;
       u_master.b_ready_pct = 0;
