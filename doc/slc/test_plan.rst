@@ -38,6 +38,8 @@ Part                             Function
 ``cghn_slc_tests_walks.svh``     partition, walk, log and throughput tests
 ``cghn_slc_tests_corner.svh``    reserved partition words, the lost count held at its
                                  limit, fills against a busy data array
+``cghn_slc_tests_probe.svh``     requests held against one resource, line or ID for long
+                                 (section 4.5)
 ===============================  ==========================================================
 
 A test is chosen with ``+test=NAME`` and seeded with ``+seed=N``, so one seed
@@ -550,6 +552,113 @@ the reason, and a test summary counts them apart from other failures. A test
 name covers all its runs, and ``name.build.seed`` one run. The list names
 ``random_hot.max.1``, in which a victim write-back lacks the bytes of a
 partial write that hit the line and had its B.
+
+4.5 Probes of requests that meet
+--------------------------------
+
+The tests of ``cghn_slc_tests_probe.svh`` hold requests against one shared
+resource, line or ID for hundreds to thousands of cycles, where the other
+tests meet it only briefly or by chance. Each of them runs in exact mode
+except ``probe_rb_stall``, and each ends with the CLEAN walk and memory
+comparison of section 4.
+
+The rules of the interface specification where requests meet are listed
+below with the tests that check their outcome. A rule whose probe column is
+empty had a directed test already and got no probe.
+
+==================================================  =======  ===========================================  =========================
+Rule                                                Section  Tests before the probes                      Probe
+==================================================  =======  ===========================================  =========================
+R and B of one ID in order, refused requests in     5.2,     ``refused_forms`` (between hits),            ``probe_refused_order``
+their place                                         5.4      ``random_hot``
+Requests of one line in acceptance order            5.4, 12  ``same_line_*`` (pairs), ``random_hot``      ``probe_line_chain``
+Refused requests and the other requests of their    5.2, 12  ``refused_forms``, ``random_hot``            ``probe_line_chain``
+line
+An AR and an AW of one line in one cycle            5.4, 12  ``ar_aw_same_cycle``
+A victim write-back and a new miss of its line      10, 12   ``same_line_wb_miss`` (B held)               ``probe_wb_w_stall``
+A victim whose line has a live request              7.4, 12  ``same_line_victim_live``,
+                                                             ``victim_meets_hit``
+A failed fill with requests of its line waiting     6.3, 12  ``failed_fill_waiting`` (clean victim, a     ``probe_wb_w_stall``
+                                                             read or a full-line write waiting)
+Memory write errors of a partial write, a           6.2,     ``failed_fill_waiting`` (partial write),     ``probe_wb_w_stall``
+non-allocating full-line write and a victim         9.1      random tests without log checks
+write-back
+A walk write-back with an error                     8.2,     ``random_walks``, without log checks
+                                                    9.1
+The outstanding-write table full                    10, 12   random tests (B valid 50 to 100%)            ``probe_owt_full``
+Every write-back slot full                          10, 12   none                                         ``probe_wb_slots_full``
+The tracker full                                    12       ``random_hot`` (count not checked)           ``probe_rb_stall``,
+                                                                                                          ``probe_line_chain``
+R and B independent, long upstream backpressure     5.4      random tests (ready 40 to 100%)              ``probe_rb_stall``
+Allocations of one set back to back                 7.2, 12  ``fill_bank_busy``, ``tb_cghn_slc_tag``
+Limit, mask, table and ``CTRL`` writes under        7.1, 12  ``part_lower_traffic``,
+traffic                                                      ``part_limit_invalid``, ``random_mix``
+A counter clear during traffic                      7.3, 12  ``registers`` (idle slice)
+Walk visits, locked ways and later requests of a    8.2, 12  ``walk_meets_alloc``, ``walk_clean_hit``,
+walked line                                                  ``walk_clean_evict_read``,
+                                                             ``walk_inval_write_miss``, ``random_walks``
+A walk waiting for a slot ahead of requests         8.2,     ``walk_write_flood``
+                                                    8.4
+The syndrome log full                               9.1      ``log_full``, ``log_lost_hold``
+A reset under traffic or during a walk              11       ``reset_mid_traffic``, ``walk_reset``
+==================================================  =======  ===========================================  =========================
+
+The probes are listed below.
+
+=========================  ================================================================  ===========
+Test                       Stimulus and checks                                               Section
+=========================  ================================================================  ===========
+``probe_owt_full``         16 partial write misses of distinct lines with memory B held,     10, 12
+                           then a 17th, a read hit and a read of one of the written lines:
+                           no further memory write and no B for 3,000 cycles, then every
+                           request answered with its data once B flows
+``probe_wb_w_stall``       dirty victims held in their write-back slots by a memory that     6.3, 9.1,
+                           takes no W beat, with reads, a partial write and a full-line      10, 12
+                           write of the victim lines behind them: none answered while W is
+                           held, data and memory order after. Then the same with a victim
+                           write-back that fails beside a failing non-allocating full-line
+                           write (WRITEBACK and WRITE log entries, SLVERR on B), and with
+                           an allocating read whose fill fails over a dirty victim while a
+                           partial write and a read of its line wait (READ entry, the line
+                           allocated again). Last, with memory B held, a line is written
+                           back, allocated again by a full-line write and evicted again
+                           through a partition whose mask holds only its way, so that two
+                           write-backs of the line meet
+``probe_wb_slots_full``    WB_DEPTH + 4 allocating read misses over dirty sets while memory  10, 12
+                           takes no AW, with hits and reads of the victim lines behind
+                           them: every request answered and every write-back with the
+                           victim's value once AW opens
+``probe_line_chain``       TRK_DEPTH + 8 requests of one line from four IDs, offered at      5.4, 10,
+                           once, the first half going to memory and the rest hitting after   12
+                           an allocating read, upstream ready 70%: data, one memory
+                           transfer of the line at a time and at most TRK_DEPTH + 2
+                           requests accepted and unanswered. A refused read and a refused
+                           write of the line on IDs of their own, offered three quarters
+                           of the way in, must end before the last request of the line
+                           accepted ahead of them, with one FORM entry each
+``probe_refused_order``    five refused forms, each as a read and a write between a memory   5.2, 5.4,
+                           access of 150 to 200 cycles and a hit of the same ID: R and B in  9.1
+                           ID order, error responses, and one log entry each
+``probe_rb_stall``         RREADY and BREADY low for 5,000 cycles under TRK_DEPTH + 40       5.4, 12
+                           random requests, 10% of them refused: at least TRK_DEPTH and at
+                           most TRK_DEPTH + 2 accepted, all answered after. Then BREADY
+                           alone low, and six reads of other lines must return behind six
+                           held writes
+=========================  ================================================================  ===========
+
+``make -j2 test-top`` ran the 18 probe lines of ``top.list`` (seed 1 at the
+default, min and max builds) in both simulators, with the list of the
+slice's runs cut to those lines, and all 36 runs passed. The other lines of
+``top.list``, other seeds, ``make coverage-report-slc`` and the mutants were
+not run with the probes, and no probe was run against a design with a
+planted fault, so the faults that they catch are not measured.
+
+In those runs ``probe_wb_slots_full`` saw 9 of its 12 misses end while
+memory took no AW, one more than ``WB_DEPTH``, at every build, with every
+write-back carrying the victim's value. The interface specification does
+not say that a slot stays in use until its AW, so this is not counted as a
+failure. With R and B held, ``probe_rb_stall`` found exactly
+TRK_DEPTH + 2 requests accepted at each build.
 
 5 Mutants
 =========
