@@ -564,7 +564,8 @@ comparison of section 4.
 
 The rules of the interface specification where requests meet are listed
 below with the tests that check their outcome. A rule whose probe column is
-empty had a directed test already and got no probe.
+empty got no probe. Each such rule has a directed test, except a walk
+write-back with an error, which only the random walks meet.
 
 ==================================================  =======  ===========================================  =========================
 Rule                                                Section  Tests before the probes                      Probe
