@@ -649,7 +649,10 @@ Test                       Stimulus and checks                                  
 
 ``make -j2 test-top`` ran the 18 probe lines of ``top.list`` (seed 1 at the
 default, min and max builds) in both simulators, with the list of the
-slice's runs cut to those lines, and all 36 runs passed. The other lines of
+slice's runs cut to those lines, and all 36 runs passed. In the four-state
+simulator ``probe_line_chain``, ``probe_rb_stall`` and
+``probe_wb_slots_full`` also passed seeds 2 to 5 at the default and min
+builds, run the same way from a list outside ``top.list``. The other lines of
 ``top.list``, other seeds, ``make coverage-report-slc`` and the mutants were
 not run with the probes, and no probe was run against a design with a
 planted fault, so the faults that they catch are not measured.
