@@ -653,11 +653,11 @@ slice's runs cut to those lines, and all 36 runs passed. In the four-state
 simulator ``probe_line_chain``, ``probe_rb_stall`` and
 ``probe_wb_slots_full`` also passed seeds 2 to 5 at the default and min
 builds, run the same way from a list outside ``top.list``. The other lines of
-``top.list``, other seeds, ``make coverage-report-slc`` and the mutants were
+``top.list``, any other seed or build, ``make coverage-report-slc`` and the mutants were
 not run with the probes, and no probe was run against a design with a
 planted fault, so the faults that they catch are not measured.
 
-In those runs ``probe_wb_slots_full`` saw 9 of its 12 misses end while
+In the 36 runs ``probe_wb_slots_full`` saw 9 of its 12 misses end while
 memory took no AW, one more than ``WB_DEPTH``, at every build, with every
 write-back carrying the victim's value. The interface specification does
 not say that a slot stays in use until its AW, so this is not counted as a
