@@ -652,10 +652,10 @@ default, min and max builds) in both simulators, with the list of the
 slice's runs cut to those lines, and all 36 runs passed. In the four-state
 simulator ``probe_line_chain``, ``probe_rb_stall`` and
 ``probe_wb_slots_full`` also passed seeds 2 to 5 at the default and min
-builds, run the same way from a list outside ``top.list``. The other lines of
-``top.list``, any other seed or build, ``make coverage-report-slc`` and the mutants were
-not run with the probes, and no probe was run against a design with a
-planted fault, so the faults that they catch are not measured.
+builds, run the same way from a list outside ``top.list``. The other lines
+of ``top.list``, any other seed or build, ``make coverage-report-slc`` and
+the mutants were not run with the probes, and no probe was run against a
+design with a planted fault, so the faults that they catch are not measured.
 
 In the 36 runs ``probe_wb_slots_full`` saw 9 of its 12 misses end while
 memory took no AW, one more than ``WB_DEPTH``, at every build, with every
