@@ -110,6 +110,20 @@ it without failing.
      - ``table_read_hit`` reads the hit and miss counters of partitions 0
        and 1 only, so its hit from the last partition is checked against
        the counters at the min build alone.
+   * - Responses of one ID with equal contents
+     - Outside exact mode the reference model gives each R burst or B to
+       the oldest open request of its ID, so two responses of one ID that
+       changed places with the same response code (and for R the same data)
+       would pass. Their order rests on the tracker's order proof.
+   * - Failed walk write-back
+     - A walk write-back whose memory write fails is run only by the random
+       walk tests, with no directed test of its log entry and interrupt.
+   * - Write-back slots held past AW
+     - With the memory's AW held, ``probe_wb_slots_full`` saw 9 of 12
+       misses with dirty victims complete at every build, one more than the
+       8 write-back slots. Every write-back carried the right value. The
+       specification does not state whether a slot is held until its AW,
+       so the test accepts either.
    * - Protocol model cuts
      - The per-line model runs no configuration that combines three entries
        or two IDs with partial writes, failed fills or the walk, checks the
