@@ -3,10 +3,10 @@
 .. ============================================================================
 
 The registers sit on the APB slave port in a 4 KiB space. Every register is
-32 bits wide and 4-byte aligned. The port has no wait states and accepts an
-access from the first cycle after reset. An access to an offset that the
-table below does not list completes with ``pslverr`` high, reads as zero and
-changes nothing. Writes to read-only registers are ignored. The C header
+32 bits wide and 4-byte aligned. The port holds ``hn_apb_pready`` low in the
+two cycles after reset (section 10) and has no wait states after them. An
+access to an offset that the table below does not list completes with
+``pslverr`` high, reads as zero and changes nothing. Writes to read-only registers are ignored. The C header
 ``include/cghn_regs.h`` gives the same offsets and fields.
 
 The registers are listed below. In the access column, RO is read-only, RW is
@@ -66,7 +66,7 @@ Register            Bits     Field               Meaning
 ``COH_STATE1``      4n+2:4n  ``CLUSTER_8+n``     state of cluster 8+n, for n from 0 to 7
 ``UNFENCE``         3:0      ``CLUSTER``         cluster to unfence
 ``IRQ_STATUS``      0        ``FENCE``           a cluster was fenced
-``IRQ_STATUS``      1        ``SYND``            an entry was logged
+``IRQ_STATUS``      1        ``SYND``            an entry reached the log, full or not
 ``IRQ_STATUS``      2        ``MEM_WRITE``       a memory write returned an error
 ``IRQ_ENABLE``      2:0      ``ENABLE``          enables of the ``IRQ_STATUS`` bits
 ``SYND0``           31:28    ``SRC``             source of the entry
@@ -96,15 +96,16 @@ where several are lost, and section 13.1 gives when the count is complete.
 
 While ``SCRUB_ENABLE`` is set the interval counter runs freely and a probe
 falls due at the end of every interval (an interval of 0 acts as 1), whether
-or not the previous probe has been served. Up to four due probes are kept, and a probe falling due beyond
-four is dropped. A probe is issued whenever one is due, the previous scrub has
-sent all of its queries and no probe is outstanding. A probe that the snoop
-filter defers (it counts in ``CNT_DEFERRED``) stays due for the same set, and
-after a deferral no probe is issued until the next interval ends. The probe
-rate therefore holds at one set per interval as long as fewer than half of
-the probes are deferred. Clearing ``SCRUB_ENABLE`` drops the due probes and
-restarts the interval, and a probe already issued completes. ``CNT_PROBES``
-counts every probe issued, a retried one included.
+or not the previous probe has been served. Up to four due probes are kept, and
+a probe falling due beyond four is dropped. A probe is issued whenever one is
+due, the previous scrub has sent all of its queries and no probe is
+outstanding. A probe that the snoop filter defers (it counts in
+``CNT_DEFERRED``) stays due for the same set, and after a deferral no probe is
+issued until the next interval ends. The probe rate therefore holds at one set
+per interval as long as fewer than half of the probes are deferred. Clearing
+``SCRUB_ENABLE`` drops the due probes and restarts the interval, and a probe
+already issued completes. ``CNT_PROBES`` counts every probe issued, a retried
+one included.
 
 The coherency state field takes the values below. Fields of clusters that the
 build does not have read as zero.
@@ -121,13 +122,13 @@ Value  State               Meaning
 
 The interrupt output ``hn_soc_irq`` is registered. It is high, from the cycle
 after a status bit is set, while any bit of ``IRQ_STATUS`` is set together
-with its enable. A cause that comes
-in the cycle of a clear stays set. The home accepts an unfence request only
-when the cluster is fenced, its fence walk is done, it has no live
-transaction and its ``coh_req`` has been seen low since the fence. It ignores
-a request that fails these conditions or names a cluster that the build does
-not have, and software reads ``COH_STATE0`` or ``COH_STATE1`` to see whether
-the request took effect.
+with its enable. A cause that comes in the cycle of a clear stays set. The
+home accepts an unfence request only when the cluster is fenced, its fence
+walk is done, it has no live transaction and its ``coh_req`` has been seen low
+since the fence. It ignores a request that fails these conditions or names a
+cluster that the build does not have (a written value of N_CLUSTERS or more,
+bits above 3 included), and software reads ``COH_STATE0`` or ``COH_STATE1`` to
+see whether the request took effect.
 
 For entries of the ingress, identifier bit 11 marks an entry whose slot lost
 the entry made just before it (section 13.1), and bit 10 marks a request sent
