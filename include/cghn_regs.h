@@ -116,7 +116,7 @@
 #define CGHN_SYND_SLOT_GAP(clusters)            (15u * (clusters))
 #define CGHN_SYND_SETTLE(trk_depth, clusters)   (5u * ((trk_depth) + 3u * (clusters)) + 64u)
 
-/* Identifier bits of timeout and fence entries */
+/* Identifier bits of fence entries and the timeout entries before them */
 #define CGHN_SYND_IDENT_SNOOP      0x001u
 #define CGHN_SYND_IDENT_WDAT_ACK   0x002u
 #define CGHN_SYND_IDENT_CREDIT     0x004u
