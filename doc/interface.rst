@@ -127,7 +127,8 @@ Port                    Dir   Type                    Description
 Each cluster has six channels, three in each direction. A flit is
 transferred in a cycle where its valid bit is high. Every channel is credited
 by its receiver, and a sender never sends without a credit. Each channel is in
-order on its own, and there is no ordering between channels.
+order on its own, and there is no ordering between channels. The channels
+are listed below.
 
 =========  ================  ===========================================================
 Channel    Direction         Carries
@@ -433,7 +434,7 @@ The margin of the mean is one turn of the admission arbiter, and that of the
 
 Each snoop filter entry holds a tag, a state, a presence vector and an owner
 pointer. The home cannot tell E from M, so UQ means that the single holder
-may be dirty.
+may be dirty. The states are listed below.
 
 ==========  ===============================================================
 State       Meaning
@@ -676,8 +677,8 @@ The data of a snoop is a write-data wait. A snoop response that carries data
 (SRSP ``op`` 1) ends the snoop wait, and its two WDAT beats are then awaited
 like the data of a granted write-back. A cluster that answers with data and
 sends none is therefore fenced for write data, which the log records with
-bit 9 (section 13.1). A cluster that does not answer at all, or answers too
-late, misses the snoop wait, bit 8.
+bit 9 of word 0 (section 13.1). A cluster that does not answer at all, or
+answers too late, misses the snoop wait, bit 8.
 
 A snoop that waits for a SNP credit is a downstream-credit wait of its
 cluster, which restarts whenever the home holds a credit of that cluster.
@@ -731,9 +732,9 @@ Fencing cluster F does the following:
   SF_SETS + 8 cycles of its fence on a block with no other work. Under any
   traffic it ends within 16 cycles a set of its start (32,768 cycles at the
   default). Each step of the walk goes ahead of new requests once it has
-  waited eight cycles, and the rest of the limit leaves room for the update
-  and replay ops that can still pass it.
-  ``STATUS.WALK_BUSY`` is high from the fence until the last queued walk ends.
+  waited eight cycles, and the rest of the limit leaves room for the update,
+  scrub clear and replay ops that can still pass it. ``STATUS.WALK_BUSY`` is
+  high from the fence until the last queued walk ends.
 
 Later requests for a poisoned line get error 8, except MakeInvalid, which
 clears the poison (rule 4 of section 8.3).
@@ -777,7 +778,7 @@ every set, waits for every snoop sent to it to be answered, scrub queries
 included, and for both data beats of every answer that carries data. It also
 waits until every error response of a refused request of the cluster has been
 sent (section 9.1), and only then lowers ``coh_ack``. After ``coh_ack`` falls
-it stays low for at least five cycles, so that requests of the old session
+it stays low for at least five cycles, so that requests sent before the leave
 have left the home's buffers. The cluster may send nothing after ``coh_req``
 falls except responses to snoops with their data, CompAck and write data of
 transactions it started before.
@@ -787,10 +788,9 @@ that it sent before ``coh_req`` fell, error responses included, before
 ``coh_ack`` falls. It must keep returning RSP and DAT credits until then. A
 response that waits for a credit is timed as in section 9.3, so a cluster that
 keeps its credits back past the limit is fenced and does not hold the leave
-open. When a
-fence drops ``coh_ack``, the responses still queued for the cluster are
-discarded (section 9.4). No response to a request that was sent before
-``coh_ack`` fell is sent after the cluster joins again.
+open. When a fence drops ``coh_ack``, the responses still queued for the
+cluster are discarded (section 9.4). No response to a request that was sent
+before ``coh_ack`` fell is sent after the cluster joins again.
 
 A cluster must not lower ``coh_req`` while a ReadShared, ReadUnique or Upgrade
 of its own still waits for its CompData or Comp. Such a read is still served,
@@ -956,12 +956,12 @@ backpressure on every channel. An RRESP or BRESP other than OKAY is an error
 13.1 Syndrome log
 -----------------
 
-The syndrome log is a FIFO of 16 entries. Each entry is two 32-bit words.
-Word 0 holds the source in bits 31:28, the error code in bits 27:24, the
-cluster in bits 23:20 and an identifier in bits 19:8 (the transaction ID for
-an ingress error, the tracker index for a transaction error or a memory
-error, the set for a set-full error, and for a fence the waits that timed
-out: bit 8 a snoop response, bit 9 write data, of a write-back or of a
+The syndrome log is a FIFO of 16 entries. Each entry is two 32-bit words. Word
+0 holds the source in bits 31:28, the error code in bits 27:24, the cluster in
+bits 23:20 and an identifier in bits 19:8 (the transaction ID for an ingress
+error, the tracker index for a transaction error or a memory error, the set
+for a set-full error, and for a fence the waits that timed out, as bits of
+word 0: bit 8 a snoop response, bit 9 write data, of a write-back or of a
 snoop, or CompAck, bit 10 a downstream credit, and bit 11 a UD grant sent
 after ``coh_req`` fell, section 10). Word 1 holds the line number. A fence
 caused by a wait other than a snoop is logged as a timeout entry followed by
