@@ -116,8 +116,8 @@ one-port without a write mask, so every op reads the whole set and writes
 the whole set, taking a read slot and a later write slot of its bank.
 
 The tracker's op arbiter issues at most one op a cycle, in the priority order
-update, replay, new request, fence walk, scrub probe, and skips a candidate
-whose bank has no free slot. A fence walk or scrub probe that has waited eight
+update, scrub clear, replay, new request, fence walk, scrub probe, and skips a
+candidate whose bank has no free slot. A fence walk or scrub probe that has waited eight
 cycles goes ahead of new requests, so that steady request traffic cannot hold
 background work off. The init walk runs inside the snoop filter before
 any other op.
@@ -434,8 +434,7 @@ one entry a cycle each.
 
 The engine reports every cluster that is still pending in some entry, scrub
 queries included, to the fence unit. A leave ends only once none of its
-snoops is pending, so no answer of the old session is owed when ``coh_ack``
-falls.
+snoops is pending, so no answer is still owed when ``coh_ack`` falls.
 
 The fence unit ends a leave only when, besides the snoops, the cluster has no
 request in the ingress, no tracker entry and no error response waiting in
