@@ -30,7 +30,9 @@ Part                       Function
 ``cghn_ref_model``         last written value of every line, what each cluster
                            holds, poison and tracker index bookkeeping
 ``cghn_tb_checker``        per-cycle invariants, reset checks and cover points
-``cghn_tests.svh``         the tests, selected by ``+test``
+``cghn_tb_pkg``            register offsets, cover point and fault codes, header
+                           parity
+``cghn_tests*.svh``        the tests, selected by ``+test``
 =========================  ==========================================================
 
 A test is chosen with ``+test=NAME`` and seeded with ``+seed=N``. Each
@@ -308,7 +310,26 @@ Test                       Covers                                              S
 ``stale_bits_short``       ``stale_bits`` with one walk sampled                1, 8.3
 ``stale_bits_stress``      ``stale_bits`` with caches of 64 lines on a pool    1, 8.3
                            of 1,024 lines in 256 sets
-``case_*``                 the directed cases of the protocol model            8.3, 9.4
+``case_*``                 the other directed cases of the protocol models:    8.3, 9.4
+                           ``case_fence_shared_clean``,
+                           ``case_fence_shared_dirty``,
+                           ``case_upgrade_sharer_fenced``,
+                           ``case_binv_owner_timeout`` and
+                           ``case_poison_last_sharer``
+``case_hang_*``            a read that takes over the emptied way of its own   8.3, 8.4, 11
+                           line's back-invalidation
+                           (``case_hang_inherited_way``), and a read admitted
+                           while another read holds the only healthy way of
+                           its set, swept so that the other retires in its
+                           admission cycle (``case_hang_admit_wake``). The
+                           other ways are poisoned and the lost-line table is
+                           full, and both reads get UC.
+``hang_one_set_owned``     every cluster stores to a pool of 2 x SF_WAYS       8.4, 11
+                           lines of one set and answers snoops after 10 to 60
+                           cycles, so that owned victims are back-invalidated
+                           while their lines are asked for again. Every
+                           request completes, and a back-invalidation is
+                           seen.
 ``case_replay_victim``     a woken read waits to replay while its line is      8.4, 11
                            chosen as a victim, and reads the last written
                            value
@@ -327,10 +348,11 @@ Test                       Covers                                              S
 3.1 Builds
 ----------
 
-Every test runs at the default build, and a set of them also runs at the
-smallest, middle and largest builds below. The build is chosen by the defines
-of its file list, and a line of ``dv/tests/top.list`` names the build after
-the seed.
+Every test of ``dv/tests/top.list`` runs at the default build except the
+``leave_race_*`` tests, which run at the smallest build only, and a set of
+them also runs at the smallest, middle and largest builds below. The build is
+chosen by the defines of its file list, and a line of ``dv/tests/top.list``
+names the build after the seed.
 
 =========  ========  ========  ====  =======
 Build      Clusters  Sets      Ways  Tracker
@@ -349,6 +371,14 @@ clusters than the build has fails at once with the number it needs. This
 applies to most outcome table tests, which need four clusters, and to the
 throughput and stale-bit measurements, which need six. Such runs are not
 listed.
+
+``make regress`` runs ``dv/tests/regress.list`` outside CI, in both
+simulators. It sweeps seeds 1 to 10 of ``random_mix``, ``sf_victim``,
+``scrub_crossing``, the four ``fault_`` tests and ``hang_one_set_owned`` at
+every build, and of ``throughput`` at the default, middle and largest builds.
+A seed that fails and is then fixed joins ``dv/tests/top.list``. A test or
+run listed in ``dv/tests/known_fail.list`` is reported with its reason and
+does not fail the test run.
 
 3.2 Misbehaving clusters
 ------------------------
@@ -399,7 +429,7 @@ be searched in the log. Each fails when its target is missed. ``make measure``
 runs them in the four-state simulator with a limit of its own
 (``MEASURE_TIMEOUT``, 1,800 s), because the stale-bit measurement is longer
 than a per-landing test may take. The test list runs ``stale_bits_short`` in
-its place.
+its place. The tests and the lines that they print are listed below.
 
 ====================  =========================================  ==========================  ========
 Test                  Line printed                               Target                      Section
@@ -452,7 +482,7 @@ to one set from two clusters, sweeps the gap between them over a few cycles,
 and checks the outcome through later requests and the testbench invariants.
 Exact cycle placement inside the pipeline is not controlled from the ports,
 so a passing run shows that the pattern was offered, not that each cycle of
-the case was hit.
+the case was hit. The cases are listed below.
 
 ==============================  ========================================================
 Test                            Stimulus and check
@@ -661,10 +691,11 @@ Test                             Stimulus and check                             
 ``leave_read_unique_dirty``      a cluster sends a ReadUnique of a line that another holds M  9.4, 10, 13.1
                                  and lowers ``coh_req`` before the snoop is answered. Beat 0
                                  of the CompData UD reaches it with ``coh_req`` low,
-                                 ``coh_ack`` is low in the next cycle and beat 1 never comes.
-                                 The log holds one fence entry with identifier bit 11 alone
-                                 and no timeout entry. A later ReadShared gets error 8 and a
-                                 poison entry, and after a MakeInvalid memory's value UC.
+                                 ``coh_ack`` is low in the next cycle and beat 1 never
+                                 comes. The log holds one fence entry whose identifier is
+                                 0x008 (bit 11 of word 0 alone) and no timeout entry. A
+                                 later ReadShared gets error 8 and a poison entry, and after
+                                 a MakeInvalid memory's value UC.
 ``fence_readshared_owner_o``     a ReadShared takes the owner's dirty data while the owner    9.4, 12
                                  keeps O, and the requester withholds CompAck: one AXI write
                                  of the line after the fence and none before, memory then
@@ -676,6 +707,17 @@ Test                             Stimulus and check                             
                                  fence for write data, the other sharer keeps S and the
                                  owner O, later ReadShareds get memory's value and the
                                  owner's data SC, and the log has no poison entry.
+``fence_two_at_once``            two clusters each read a line that the other holds dirty     9.4, 13
+                                 and answer no snoop, so both are fenced in one cycle:
+                                 ``CNT_FENCES`` counts two, and each cluster has its fence
+                                 entry
+``log_refusals``                 up to four clusters have REQ, SRSP and WDAT flits refused    13, 13.1
+                                 in the same cycles, back to back and spaced by the slot
+                                 gap, with the log empty at the start of each round: every
+                                 entry that the slot gap guarantees is logged with its exact
+                                 fields, ``CNT_SYND_DROPS`` equals the refusals not logged,
+                                 ``CNT_ERRORS`` equals the entries logged, and a write
+                                 clears ``CNT_SYND_DROPS``
 ===============================  ===========================================================  ==============
 
 The cluster model has six knobs for these tests: ``wb_data_invalid`` and
@@ -806,3 +848,9 @@ Cover point                       Meaning
 ``cover_ack_drop``                ``coh_ack`` falls
 ``cover_irq``                     the interrupt rises
 ================================  ==============================================================
+
+The bound checker of the lost-line table (``rtl/assert/cghn_sf_lost_chk.sv``)
+holds three unnamed cover properties of its own: a move into the table while
+a scrub probe would find no room, a full table, and a MakeInvalid that clears
+an entry. They print no ``COVER`` line, but the coverage runs record them, so
+the coverage report counts them with the points above.
