@@ -9,10 +9,10 @@ Congaree-HN Coherent Home Node: Review
 1 Review of the plan
 ====================
 
-The plan was reviewed before design by readers who had no part in it. Each
-finding below names the failing case, its severity, the fix now in the
-design, and the tests that cover it. Top-level tests are named as in
-``dv/tests/top.list``, and unit testbenches by their top module.
+The plan was reviewed independently before design. Each finding below names
+the failing case, its severity, the fix now in the design, and the tests that
+cover it. Top-level tests are named as in ``dv/tests/top.list``, and unit
+testbenches by their top module.
 
 .. list-table::
    :header-rows: 1
@@ -551,6 +551,6 @@ each with the test that failed before its fix.
        can no longer write back. The leave walk cleared the line.
      - data loss
      - A Comp or CompData UD sent to a cluster whose ``coh_req`` has fallen
-       fences the cluster (fence cause bit 11), and the fence poisons the
-       line as for any unique grant.
+       fences the cluster (bit 11 of word 0 of the fence entry), and the
+       fence poisons the line as for any unique grant.
      - tb_cghn_fence, formal cghn_fence
