@@ -1,11 +1,10 @@
 .. ============================================================================
-.. protocol_models.rst
-.. Protocol models and their findings
+.. protocol_models.rst : protocol models and their findings
 .. ============================================================================
 
-=====================
-Protocol Models
-=====================
+================================================
+Congaree-HN Coherent Home Node: Protocol Models
+================================================
 
 1 Models
 ========
@@ -28,7 +27,7 @@ that the configuration names but the model lacks.
    model/run.sh                 # every configuration
    model/run.sh msg_line        # one configuration
 
-2 Message Model
+2 Message model
 ===============
 
 2.1 Contents
@@ -107,7 +106,7 @@ The model checks the following properties.
        cluster has a request outstanding (rumur liveness, that is AG EF).
        Rumur's stuttering deadlock check is also on.
 
-2.2 Configurations and Results
+2.2 Configurations and results
 ------------------------------
 
 The model with every feature on and two lines did not finish within five
@@ -144,7 +143,7 @@ eight-thread machine.
      - 147 s
      - pass
 
-2.3 Left Out
+2.3 Left out
 ------------
 
 The message model leaves the following out.
@@ -170,7 +169,7 @@ The message model leaves the following out.
   the five-minute limit stopped them.
 * The two-line runs drop the liveness check.
 
-3 Pipeline Model
+3 Pipeline model
 ================
 
 3.1 Contents
@@ -240,7 +239,7 @@ in the decide stage of each op. The model checks the following:
   wake-up shows at once;
 * every request completes (rumur liveness, in the runs without poison).
 
-3.2 Configurations and Results
+3.2 Configurations and results
 ------------------------------
 
 The table below gives the pipeline runs. Each run was compiled with
@@ -279,7 +278,7 @@ heavily loaded.
      - 32 s
      - pass
 
-3.3 Left Out
+3.3 Left out
 ------------
 
 The pipeline model has one bank and one set, so it leaves out bank-aware
@@ -312,7 +311,9 @@ against a pipeline without the decision register and shown again with it,
 in sfpipe_1 and in a two-way run with poison with ``HELD_MERGE`` off.
 Finding 10 was shown in sfpipe_1 and finding 11 in sflost_1. The rule
 constants are listed so that the run can be repeated (set the constant to
-``false`` in a copy of the model).
+``false`` in a copy of the model). The last column names the top-level test
+that covers each finding. Finding 9 has a case file (section 6) but no
+top-level test.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -329,39 +330,39 @@ constants are listed so that the run can be repeated (set the constant to
        back-invalidation is live.
      - one transaction (message and pipeline models)
      - ``REPLAY_CHECK``
-     - model_replay_victim
+     - case_replay_victim
    * - 2
      - A requester is fenced after a shared grant from UQ(X) or SC. Its entry
        is written INV although X keeps a copy.
      - presence
      - ``FENCED_REQUESTER_KEEPS``
-     - model_fence_shared_requester
+     - case_fence_shared_clean, case_fence_shared_dirty
    * - 3
      - A sharer of OW(X) upgrades. SnpInvalid destroys X's dirty data, and the
        requester is fenced before its completion. Memory is stale and the
        entry is INV, so the next read returns the old value.
      - read value (msg_pair)
      - ``UPGRADE_SNPUNIQUE``
-     - model_upgrade_sharer_fenced
+     - case_upgrade_sharer_fenced
    * - 4
      - The owner of a back-invalidated dirty line is fenced. No poison is left
        and the next read returns the old value.
      - read value (msg_set)
      - ``OWNED_VICTIM_WAITS``
-     - model_binv_owner_timeout
+     - case_binv_owner_timeout
    * - 5
      - The last sharer of a poisoned OW line sends Evict. The entry becomes
        INV and the next read returns the old value.
      - read value (msg_line)
      - ``POISON_STICKY``
-     - model_poison_last_sharer
+     - case_poison_last_sharer
    * - 6
      - An op reads the array, the op admitted two cycles before it writes in
        the next cycle and leaves the pipe, and the first op decides on the
        array value.
      - decide sees a stale or missing entry
      - ``BYPASS_LAST_WRITE``
-     - model_sfpipe_bypass_gap
+     - case_sfpipe_bypass_gap
    * - 7
      - A lookup allocates a way in the decide stage. An op issued in that
        cycle or the next took the pinned ways from the tracker before the
@@ -369,21 +370,21 @@ constants are listed so that the run can be repeated (set the constant to
        it unless the held way of the op in the write stage is merged.
      - one transaction
      - ``HELD_MERGE``
-     - model_sfpipe_pinned_window
+     - case_sfpipe_pinned_window
    * - 8
      - A back-invalidation or scrub entry is created in a decide stage. A
        lookup admitted in the same cycle misses it in the CAM and decides
        after the creating op has left the pipe.
      - one transaction
      - ``CLAIM_AT_DECIDE``
-     - model_sfpipe_claim_window
+     - case_sfpipe_claim_window
    * - 9
      - The owner of OW(F) upgrades, its lookup writes UQ(F) and invalidates
        the sharer, and F is fenced before Comp UD. Writing the entry INV (the
        fenced requester's outcome without F) loses F's dirty data.
      - read value (msg_pair)
      - ``OWNER_UPGRADE_POISONS``
-     - model_owner_upgrade_fenced
+     - none, the case file only
    * - 10
      - A lookup is issued while another transaction holds the only way, so
        its pinned ways include that way. The transaction retires before the
@@ -399,16 +400,20 @@ constants are listed so that the run can be repeated (set the constant to
        was written, and would install the line as a clean miss.
      - decide misses a lost line
      - ``MOVE_CLAIM``
-     - model_sfpipe_move_claim
+     - case_sfpipe_move_claim
 
-A set full of poisoned entries behaves as the specification states. A miss into such a set gets an error response for a
-line that the fenced cluster never held. No rule can avoid this without
-losing a poison record, which would let a later read return stale data with a
-clean status. The rule keeps the error and makes it recoverable (rule 14).
-The message model allows this error and checks the rest around it. The
-directed test ``model_poison_full_set`` covers it.
+In the message model a miss into a set full of poisoned entries follows rule
+14 of section 5 and gets an error response for a line that the fenced cluster
+never held. The model allows this error and checks the rest around it. The
+specification has since replaced that rule with the lost-line table (rule 11
+of section 8.3 of the interface specification): such a miss moves the lowest
+poisoned way into the table and is served, and error 10 is left for a full
+table. The message model has no lost-line table. The pipeline runs sflost_1
+and sflost_2 check the move, and the top-level test ``case_poison_full_set``
+checks the present rule. The case file ``model_poison_full_set.txt`` still
+gives the outcome of rule 14.
 
-5 Rules for the Specification
+5 Rules for the specification
 =============================
 
 The rules below were decided while writing the models. The models check the
@@ -482,10 +487,14 @@ specification left a choice, the reason for it in one sentence.
     comes is retired without a lookup or a response when it reaches the head
     of its chain.
 14. A miss that finds every unpinned way of its set poisoned gets an error
-    response, and the syndrome entry names the set. The fence syndrome also
-    names every line the fence walk poisons, so software can clear them with
-    MakeInvalid. This keeps healthy clusters from ever reading stale data, at
-    the cost of an error until software clears the set.
+    response, and the syndrome entry names the set. This keeps healthy
+    clusters from ever reading stale data, at the cost of an error until
+    software clears the set. The message model keeps this rule. The
+    specification has replaced it with the lost-line table, which takes a
+    poisoned way for such a miss and gives error 10 only when it is full.
+    Fence entries name no line, and software finds the poisoned lines
+    through ``LOST_STATUS``, ``LOST_SELECT`` and ``LOST_INFO`` (section 9.4
+    of the interface specification).
 15. MakeInvalid discards the data of every holder, so the line's value after
     it is the memory value.
 16. ReadShared or ReadUnique from a cluster whose bit is set on SC, or as a
@@ -518,7 +527,8 @@ the rules of section 5. The table below lists them.
    * - model_poison_last_sharer.txt
      - finding 5, last sharer of a poisoned line evicts
    * - model_poison_full_set.txt
-     - a set full of poisoned entries (behaviour as specified)
+     - a set full of poisoned entries, with the outcome of rule 14 of
+       section 5
    * - model_sfpipe_bypass_gap.txt
      - finding 6, bypass across a one-cycle gap
    * - model_sfpipe_pinned_window.txt
