@@ -271,7 +271,8 @@ its valid bit waits for the move. At the default build the table is 16
 entries of 36 bits and 32 equality compares. Synthesis of the snoop filter
 alone at the 3.0 ns clock, with the port delays of the block's constraints
 and before placement, leaves 211 ps on its worst path, which ends at the
-table's count.
+table's count. That run was made outside the make targets, because
+``make synth`` takes only the whole block.
 
 5 Tracker ordering and forward progress
 =======================================
@@ -536,7 +537,8 @@ beside the output register would instead cost 272 flops per cluster (1,632 at
 the default build) and one more mux level in front of the output. The
 response return was synthesized alone at the default build, at the 3.0 ns
 clock with the block's port constraints and before placement, with and
-without the stage. The results are given below.
+without the stage, in runs outside the make targets (``make synth`` takes
+only the whole block). The results are given below.
 
 =========================  ==============  ==============
 Item                       Without stage   With stage
