@@ -20,7 +20,9 @@ constants that switch features and the rules in section 5 on and off, and
 The script generates each verifier into ``build/model``, compiles it with
 ``cc -O2 -mcx16`` and runs it with a limit of five minutes. It exits non-zero
 on any error, on a configuration that runs past the limit, and on a constant
-that the configuration names but the model lacks.
+that the configuration names but the model lacks. ``make model`` runs every
+configuration, outside CI, and the figures of sections 2.2 and 3.2 were
+measured by the script.
 
 .. code-block:: sh
 
