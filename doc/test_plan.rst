@@ -324,12 +324,12 @@ Test                       Covers                                              S
                            admission cycle (``case_hang_admit_wake``). The
                            other ways are poisoned and the lost-line table is
                            full, and both reads get UC.
-``hang_one_set_owned``     every cluster stores to a pool of 2 x SF_WAYS       8.4, 11
-                           lines of one set and answers snoops after 10 to 60
-                           cycles, so that owned victims are back-invalidated
-                           while their lines are asked for again. Every
-                           request completes, and a back-invalidation is
-                           seen.
+``hang_one_set_owned``     every cluster loads and stores lines of a pool of   8.4, 11
+                           2 x SF_WAYS lines of one set and answers snoops
+                           after 10 to 60 cycles, so that owned victims are
+                           back-invalidated while their lines are asked for
+                           again. Every request completes, and a
+                           back-invalidation is seen.
 ``case_replay_victim``     a woken read waits to replay while its line is      8.4, 11
                            chosen as a victim, and reads the last written
                            value
