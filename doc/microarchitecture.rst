@@ -116,8 +116,8 @@ one-port without a write mask, so every op reads the whole set and writes
 the whole set, taking a read slot and a later write slot of its bank.
 
 The tracker's op arbiter issues at most one op a cycle, in the priority order
-update, replay, new request, fence walk, scrub probe, and skips a candidate
-whose bank has no free slot. A fence walk or scrub probe that has waited eight
+update, scrub clear, replay, new request, fence walk, scrub probe, and skips a
+candidate whose bank has no free slot. A fence walk or scrub probe that has waited eight
 cycles goes ahead of new requests, so that steady request traffic cannot hold
 background work off. The init walk runs inside the snoop filter before
 any other op.
@@ -271,7 +271,8 @@ its valid bit waits for the move. At the default build the table is 16
 entries of 36 bits and 32 equality compares. Synthesis of the snoop filter
 alone at the 3.0 ns clock, with the port delays of the block's constraints
 and before placement, leaves 211 ps on its worst path, which ends at the
-table's count.
+table's count. That run was made outside the make targets, because
+``make synth`` takes only the whole block.
 
 5 Tracker ordering and forward progress
 =======================================
@@ -434,8 +435,7 @@ one entry a cycle each.
 
 The engine reports every cluster that is still pending in some entry, scrub
 queries included, to the fence unit. A leave ends only once none of its
-snoops is pending, so no answer of the old session is owed when ``coh_ack``
-falls.
+snoops is pending, so no answer is still owed when ``coh_ack`` falls.
 
 The fence unit ends a leave only when, besides the snoops, the cluster has no
 request in the ingress, no tracker entry and no error response waiting in
@@ -537,7 +537,8 @@ beside the output register would instead cost 272 flops per cluster (1,632 at
 the default build) and one more mux level in front of the output. The
 response return was synthesized alone at the default build, at the 3.0 ns
 clock with the block's port constraints and before placement, with and
-without the stage. The results are given below.
+without the stage, in runs outside the make targets (``make synth`` takes
+only the whole block). The results are given below.
 
 =========================  ==============  ==============
 Item                       Without stage   With stage
