@@ -268,11 +268,7 @@ the MakeInvalid clear arrive late in the decide cycle, so the table forms the
 possible next counts and flags from flops and the late signals only select
 one, and the lowest free entry loads the moved line every cycle while only
 its valid bit waits for the move. At the default build the table is 16
-entries of 36 bits and 32 equality compares. Synthesis of the snoop filter
-alone at the 3.0 ns clock, with the port delays of the block's constraints
-and before placement, leaves 211 ps on its worst path, which ends at the
-table's count. That run was made outside the make targets, because
-``make synth`` takes only the whole block.
+entries of 36 bits and 32 equality compares.
 
 5 Tracker ordering and forward progress
 =======================================
@@ -534,20 +530,8 @@ The output register already holds each flit for its send cycle, so the stage
 adds no data flops. It adds two flops per cluster (the unpaid read and the
 held beat) and the credit and valid terms. A separate holding register
 beside the output register would instead cost 272 flops per cluster (1,632 at
-the default build) and one more mux level in front of the output. The
-response return was synthesized alone at the default build, at the 3.0 ns
-clock with the block's port constraints and before placement, with and
-without the stage, in runs outside the make targets (``make synth`` takes
-only the whole block). The results are given below.
-
-=========================  ==============  ==============
-Item                       Without stage   With stage
-=========================  ==============  ==============
-cells                      11,662          11,743
-registers                  3,090           3,102
-area                       1,686.3 um2     1,696.9 um2
-worst setup slack          1,440 ps        1,411 ps
-=========================  ==============  ==============
+the default build) and one more mux level in front of the output. Section 10
+gives the response return's cells and flops from ``make synth``.
 
 9 Physical plan
 ===============
