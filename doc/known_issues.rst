@@ -145,6 +145,25 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        counted therefore add up exactly to the entries made for every other
        kind only. Counting these drops needs a drop output of the tracker,
        which this change did not add.
+   * - Specification and RTL apart on log contents
+     - A reading of the RTL against sections 9.3 and 13.1 found four places
+       where they differ and no test tells them apart. A cluster short of
+       SNP credits past the limit raises the snoop timeout (fence cause bit
+       8, with the snoop engine's own timeout entry), where section 9.3
+       names a downstream credit wait and section 13.1 gives it bit 10. A
+       poison entry (source 8) carries the transaction ID, where section
+       13.1 gives the tracker index. Word 1 of a fence entry and of the
+       fence unit's timeout entry is 0, where section 13.1 gives the line,
+       and the identifier of a timeout entry is not specified. A scrub probe
+       also waits for a free scrub slot and a free internal tracker entry,
+       beside the three conditions of the register section. The RTL was not
+       changed while the seed sweep ran on it.
+   * - Protocol model finding without a top-level test
+     - Finding 9 of the protocol models (``model_owner_upgrade_fenced``)
+       is checked by the model and the tracker's own testbench only, and
+       ``dv/tests/cases/model_poison_full_set.txt`` still gives the outcome
+       before the lost-line table, while ``case_poison_full_set`` checks
+       the move into the table.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
        (depth 9, requests only) are bounded, not full.
