@@ -160,7 +160,7 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        changed while the seed sweep ran on it.
    * - Protocol model finding without a top-level test
      - Finding 9 of the protocol models (``model_owner_upgrade_fenced``)
-       is checked by the model and the tracker's own testbench only, and
+       has no top-level test, and
        ``dv/tests/cases/model_poison_full_set.txt`` still gives the outcome
        before the lost-line table, while ``case_poison_full_set`` checks
        the move into the table.
