@@ -771,6 +771,7 @@
         "part_reserved_words":         test_part_reserved_words();
         "log_lost_hold":               test_log_lost_hold();
         "fill_bank_busy":              test_fill_bank_busy();
+        "victim_pending_write":        slc_victim::test_victim_pending_write();
         default: begin
           fail($sformatf("unknown test %s", name));
           $display("TEST FAILED");

@@ -348,6 +348,7 @@ module tb_cghn_slc_top;
   `include "cghn_slc_tests.svh"
   `include "cghn_slc_tests_random.svh"
   `include "cghn_slc_tests_corner.svh"
+  `include "cghn_slc_tests_victim.svh"
   `include "cghn_slc_tests_walks.svh"
 
   // ==========================================================================
