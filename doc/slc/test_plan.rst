@@ -367,6 +367,13 @@ Test                               Runs               Checks                    
                                    max
 ``victim_meets_hit``               default            a partial or full write hits the first-choice victim  7.4, 7.5
                                    min                0 to 9 cycles before a read miss of the set
+``victim_pending_write``           default            a partial write hits a line in the only way that      7.4, 12
+                                   min                its partition may take, just behind six read hits
+                                   max                of other sets of its data bank, and a read or a
+                                                      full-line write miss of that partition and set
+                                                      follows 0 to 39 cycles later: data, write-backs
+                                                      and memory, and at least one miss that meets the
+                                                      live hit and does not allocate
 ``failed_fill_waiting``            default            failed allocating reads with a read, a write or both  6.3, 9.1,
                                    min                waiting on the line, a failed read that does not      9.2
                                                       allocate and a failed partial write: SLVERR, log
@@ -483,6 +490,16 @@ its rows in both simulators, and every run passed. ``fill_bank_busy`` also
 passed seeds 2 to 5 at the default and min builds in the four-state
 simulator, run outside make. ``make coverage-report-slc`` was not run with
 them.
+
+``victim_pending_write`` takes the bank of its filler reads from set bits
+1:0 in the same way. Its ports show whether a miss met the live hit, since
+the next read of the missed line then reads memory again, but not whether
+the hit's array write was still queued at that moment. The test prints
+``VICTIM_PENDING rounds <n> met <m> after <k>`` and fails when no miss met
+the hit. A miss that decides after the hit has retired evicts the line, and
+the model then checks that the write-back carries the partial write. Under
+``make -j2 test-top`` at seed 1, 24 of the 80 misses met the hit at each of
+the default, min and max builds in both simulators, and every run passed.
 
 4.1 Builds
 ----------
