@@ -115,7 +115,30 @@ it without failing.
        from every line left and a later draw only adds rows. Row m24 is
        waived as equal, and no equivalence proof of it was run.
    * - ``random_hot`` at the max build, seed 1
-     - Its failure was the reference model's (row B1 in section 2 of the
-       slice's review), and the model is fixed. It passes in the four-state simulator and stays listed until
-       its Verilator run at the max build has passed.
+     - The failure was the reference model's, and no data was lost in the
+       RTL (row B1 in section 2 of the slice's review). It failed in the
+       four-state simulator on the RTL before commit c9d1b90. A read miss
+       took the dirty line ``0x2005D940`` as its victim, with its tag
+       result in cycle 7811. A full-line write of that line had its result
+       in cycle 7812, one stage behind on the same set, found the line
+       gone, allocated it again in another way and had its B in cycle
+       7819. The write-back of the old copy then ended on W in cycle 7820
+       without that write, as interface section 12 allows, and a later
+       read hit the new copy. The partial write of the line before them
+       and a read hit of the way had both retired before the victim was
+       chosen, so no lock was missed, and the write-back held the partial
+       write's bytes. The model of that time required the full-line write
+       in the write-back. Under ``make test-top`` the present testbench
+       passes the run on that RTL, with the same stimulus and the same
+       counts of cycles, write-backs and memory traffic as the failing
+       run. From commit c9d1b90 on, the meeting no longer arises in this
+       run. The run passes on the present RTL in both simulators and is no
+       longer listed as a known failure.
+   * - Write-back check after a full-line write
+     - The reference model accepts a victim write-back that lacks a
+       full-line write whose B came first, and every write after it,
+       whether that write missed and allocated the line again or hit the
+       evicted way. A full-line write lost by the RTL before its line's
+       write-back would then be found only by a later read of the line or
+       by the memory compare at the end of the test.
 
