@@ -16,7 +16,9 @@
     // miss follows the partial write at distances of 0 to 39 cycles, as a
     // read or as a full-line write. A miss that meets the live hit must not
     // allocate. One that decides after the hit has retired evicts the line,
-    // and its write-back must carry the partial write's bytes.
+    // and its write-back must carry the partial write's bytes. A read
+    // accepted in the cycle of the partial write takes effect first, so it
+    // evicts the line and the partial write misses.
     localparam int PENDING_SET       = 29;
     localparam int PENDING_FILLERS   = 6;
     localparam int PENDING_DISTANCES = 40;
