@@ -781,6 +781,7 @@
         "probe_line_chain":            slc_probe::test_probe_line_chain();
         "probe_refused_order":         slc_probe::test_probe_refused_order();
         "probe_rb_stall":              slc_probe::test_probe_rb_stall();
+        "victim_pending_write":        slc_victim::test_victim_pending_write();
         default: begin
           fail($sformatf("unknown test %s", name));
           $display("TEST FAILED");

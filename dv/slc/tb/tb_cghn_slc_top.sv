@@ -350,6 +350,7 @@ module tb_cghn_slc_top;
   `include "cghn_slc_tests_corner.svh"
   `include "cghn_slc_tests_table.svh"
   `include "cghn_slc_tests_probe.svh"
+  `include "cghn_slc_tests_victim.svh"
   `include "cghn_slc_tests_walks.svh"
 
   // ==========================================================================
