@@ -97,7 +97,7 @@ the equivalence checker are in `tools/` (see `tools/README.rst`).
 | `make mutants-slc` | the slice's mutant table `dv/slc/mutants.tsv`, one run a row |
 | `make coverage` | line, branch and cover-point coverage |
 | `make measure` | the measured targets below, with a limit of its own |
-| `make regress` | the random tests on ten seeds and more at every build, outside CI |
+| `make regress` | the random tests on ten seeds at every build in both simulators, outside CI |
 | `make synth` | synthesis and timing of the full-size design |
 | `make synth-slc` | synthesis and timing of the slice at its default build |
 | `make pnr` | synthesis, place and route and equivalence, outside CI |
