@@ -30,7 +30,17 @@ it without failing.
        back into every entry and the pick's pointer. Cutting them needs each
        entry to see its bank and credits before the pick, which changes the
        interface between the tag pipeline and the tracker and the unit
-       testbenches of both, and was not done. The R path from the response
+       testbenches of both. Two designs of that change were built and
+       passed the slice's tests, proofs and CI mutants, and neither was
+       kept, because ``make synth-slc`` gave each a worse figure: -350.9 ps
+       with the credits checked before the pick, and -307.7 ps (total
+       -20,787 ps) with the credits also taken from the s1 register, whose
+       worst path then ran from the maintenance unit's state through the
+       walk's credit wait and the credit flags into every entry's request
+       and the pick's pointer, about twenty gate levels of the pick's found
+       and grant logic. The response unit's B pick (``b_entry_q`` through
+       the B arbiter and the indexed select to ``b_id_q``) was near -300 ps
+       in those runs. The R path from the response
        unit's pick through the line buffer read is cut by a beat register
        that takes the pick a cycle ahead, at one cycle of hit latency
        (``make measure`` gives 10 cycles on ``hit_latency``, target 10). The
