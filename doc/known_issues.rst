@@ -125,18 +125,6 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        proof would need the tracker's invariant that a parked replay waits
        on a scrub. A test that killed the row would have to demand the spare
        replay, so the row is waived in ``dv/mutants.tsv`` beside m49.
-   * - Ingress log entries lost with the log not full
-     - ``fault_recoverable`` at the max build, seed 6, failed in Verilator
-       because beat 1 of a refused write lost its ingress log entry with the
-       log far from full, where section 13.1 lost entries only at a full log.
-       Section 13.1 now loses an entry at its slot when the slot still holds
-       the previous entry of its cluster and channel, never after a gap of
-       15 x N_CLUSTERS cycles, and counts every lost entry in
-       ``CNT_SYND_DROPS``, which the RTL implements. The run stays a known
-       failure until the testbench's log check follows the new rule, because
-       the check still requires every refused flit to be logged while the
-       log is not full. The four-state run of the seed passes on the new
-       RTL (``make test-top`` with a list of that one run).
    * - Tracker log entries outside the drop count
      - The tracker keeps one pending bad CompAck entry and one bad write
        data entry (source 4, error 7) per cluster, and drops a second one
@@ -195,6 +183,17 @@ named.
 
    * - Item
      - Closed by
+   * - Ingress log entries lost with the log not full
+     - Section 13.1 now loses an ingress entry only at its slot, when the
+       slot still holds the previous entry of its cluster and channel, never
+       after a gap of 15 x N_CLUSTERS cycles, and counts every lost entry in
+       ``CNT_SYND_DROPS``. The reference model checks the log exactly to
+       that rule, and ``log_refusals`` refuses flits of several clusters and
+       channels in the same cycles with the log nearly empty.
+       ``fault_recoverable`` at the max build, seed 6, which lost an entry
+       with the log far from full under the old rule, passes in both
+       simulators (Verilator in ``make regress``, four-state in
+       ``make test-top``).
    * - Snoop syndrome slot cleared by a second event
      - An event that finds its syndrome slot of the snoop engine full is now
        dropped and counted, and the waiting entry is kept. The bound checker
