@@ -46,4 +46,7 @@ cghn_slc_tracker.sv
 ../rtl/slc/cghn_slc_trk_lock.sv
 ../rtl/slc/cghn_slc_trk_walk.sv
 ../rtl/slc/cghn_slc_tracker.sv
+../rtl/slc/assert/cghn_slc_tracker_shadow_order.svh
+../rtl/slc/assert/cghn_slc_tracker_shadow_lock.svh
+../rtl/slc/assert/cghn_slc_tracker_line_view.svh
 cghn_slc_tracker_props.sv

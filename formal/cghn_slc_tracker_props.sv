@@ -18,7 +18,14 @@ module cghn_slc_tracker_props
     input set_t     tag_trk_lock_set,
     input way_vec_t trk_tag_lock_ways,
     input logic     tag_res_valid_s3,
-    input tag_res_t tag_res_s3,
+    input op_kind_e tag_res_kind,
+    input ent_t     tag_res_entry,
+    input set_t     tag_res_set,
+    input logic     tag_res_hit,
+    input logic     tag_res_alloc,
+    input way_t     tag_res_way,
+    input logic     tag_res_victim_wb,
+    input wb_t      tag_res_wb_slot,
     input logic     dat_wb_done_valid,
     input wb_t      dat_wb_done_slot,
     input logic     dat_trk_read_done_valid,
@@ -44,11 +51,9 @@ module cghn_slc_tracker_props
     input trk_vec_t retire_grant
 );
 
-  localparam int unsigned RETIRE_W = $clog2(TRK_DEPTH + 1);
-
-  // One entry retires a cycle by a round-robin pick, so an entry that may
-  // retire waits at most TRK_DEPTH - 1 cycles.
-  localparam int unsigned RETIRE_BOUND = TRK_DEPTH - 1;
+  `include "cghn_slc_tracker_shadow_order.svh"
+  `include "cghn_slc_tracker_shadow_lock.svh"
+  `include "cghn_slc_tracker_line_view.svh"
 
   // Only these low bits of an ID, a set and a tag are drawn, as the tracker
   // only compares them for equality
@@ -56,96 +61,23 @@ module cghn_slc_tracker_props
   localparam int unsigned SMALL_SET_W = 1;
   localparam int unsigned SMALL_TAG_W = 1;
 
-  typedef logic [WB_DEPTH-1:0] slot_vec_t;
-
-  logic                     first_q;
+  logic     first_q;
 
   // Handshakes
-  logic                     admit_fire;
-  trk_vec_t                 admit_vec;
-  set_t                     admit_set;
-  tag_t                     admit_tag;
-  logic                     op_fire;
-  trk_t                     op_entry;
-  logic                     res_request;
-  logic                     res_fail;
-  trk_t                     res_entry;
-  logic                     walk_alloc;
-  trk_vec_t                 rdone_vec;
-  trk_vec_t                 bdone_vec;
-  trk_vec_t                 admit_older;
+  tag_t     admit_tag;
+  logic     op_fire;
+  trk_t     op_entry;
+  logic     res_fail;
 
-  // Requests in admission order
-  trk_vec_t                 pending_q;
-  trk_vec_t                 write_q;
-  id_t                      id_q         [TRK_DEPTH];
-  trk_vec_t                 older_q      [TRK_DEPTH];
+  // Ops in flight
+  trk_vec_t issued_q;
+  trk_vec_t op_out_q;
+  trk_vec_t fail_out_q;
 
-  // Ops in flight and locks
-  trk_vec_t                 live_q;
-  trk_vec_t                 issued_q;
-  trk_vec_t                 op_out_q;
-  trk_vec_t                 fail_out_q;
-  trk_vec_t                 lock_q;
-  set_t                     set_q        [TRK_DEPTH];
-  way_t                     way_q        [TRK_DEPTH];
-  slot_vec_t                walk_q;
-  set_t                     walk_set_q   [ WB_DEPTH];
-  way_t                     walk_way_q   [ WB_DEPTH];
-  way_vec_t                 lock_expect;
-
-  // Retirement
-  logic      [RETIRE_W-1:0] retire_wait_q[TRK_DEPTH];
-  logic                     line_twice;
-
-  assign admit_fire = ing_trk_adm_valid && trk_ing_adm_ready;
-  assign admit_vec = admit_fire ? trk_vec_t'(1) << trk_ing_adm_entry : '0;
-  assign admit_set = addr_set(ing_trk_adm_req.addr);
   assign admit_tag = addr_tag(ing_trk_adm_req.addr);
-  assign op_fire = trk_tag_op_valid && tag_trk_op_ready;
-  assign op_entry = trk_t'(trk_tag_op.entry);
-  assign res_request = tag_res_valid_s3
-      && (tag_res_s3.kind inside {OP_READ, OP_WRITE_FULL, OP_WRITE_PART});
-  assign res_fail = tag_res_valid_s3 && (tag_res_s3.kind == OP_FILL_FAIL);
-  assign res_entry = trk_t'(tag_res_s3.entry);
-  assign walk_alloc = tag_res_valid_s3 && (tag_res_s3.kind == OP_WALK) && tag_res_s3.victim_wb;
-  assign rdone_vec = rsp_trk_rdone_valid ? trk_vec_t'(1) << rsp_trk_rdone_entry : '0;
-  assign bdone_vec = rsp_trk_bdone_valid ? trk_vec_t'(1) << rsp_trk_bdone_entry : '0;
-
-  // Older requests of the same ID and direction still without a response
-  for (genvar e = 0; e < TRK_DEPTH; e++) begin : g_admit_older
-    assign admit_older[e] = pending_q[e] && (write_q[e] == ing_trk_adm_req.write)
-        && (id_q[e] == ing_trk_adm_req.id)
-        && !(ing_trk_adm_req.write ? bdone_vec[e] : rdone_vec[e]);
-  end
-
-  // Ways that the live locks of the queried set cover
-  always_comb begin
-    lock_expect = '0;
-    for (int e = 0; e < TRK_DEPTH; e++) begin
-      if (live_q[e] && lock_q[e] && (set_q[e] == tag_trk_lock_set)) begin
-        lock_expect[way_q[e]] = 1'b1;
-      end
-    end
-    for (int s = 0; s < WB_DEPTH; s++) begin
-      if (walk_q[s] && (walk_set_q[s] == tag_trk_lock_set)) begin
-        lock_expect[walk_way_q[s]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    line_twice = 1'b0;
-    for (int i = 0; i < TRK_DEPTH; i++) begin
-      for (int j = i + 1; j < TRK_DEPTH; j++) begin
-        if (entry_live[i] && entry_live[j] && !entry_refused[i] && !entry_refused[j]
-            && !entry_line_wait[i] && !entry_line_wait[j]
-            && (entry_set[i] == entry_set[j]) && (entry_tag[i] == entry_tag[j])) begin
-          line_twice = 1'b1;
-        end
-      end
-    end
-  end
+  assign op_fire   = trk_tag_op_valid && tag_trk_op_ready;
+  assign op_entry  = trk_t'(trk_tag_op.entry);
+  assign res_fail  = tag_res_valid_s3 && (tag_res_kind == OP_FILL_FAIL);
 
   // ==========================================================================
   // Free choices
@@ -172,11 +104,11 @@ module cghn_slc_tracker_props
       assume (admit_set[SET_W-1:SMALL_SET_W] == '0);
       assume (admit_tag[TAG_W-1:SMALL_TAG_W] == '0);
       assume (tag_trk_lock_set[SET_W-1:SMALL_SET_W] == '0);
-      assume (tag_res_s3.set[SET_W-1:SMALL_SET_W] == '0);
+      assume (tag_res_set[SET_W-1:SMALL_SET_W] == '0);
       assume (!rsp_trk_rdone_valid || trk_rsp_rvalid[rsp_trk_rdone_entry]);
       assume (!rsp_trk_bdone_valid || trk_rsp_bvalid[rsp_trk_bdone_entry]);
-      assume (!res_request || ((tag_res_s3.entry < ent_t'(TRK_DEPTH)) && op_out_q[res_entry]));
-      assume (!res_fail || ((tag_res_s3.entry < ent_t'(TRK_DEPTH)) && fail_out_q[res_entry]));
+      assume (!res_request_any || ((tag_res_entry < ent_t'(TRK_DEPTH)) && op_out_q[res_entry]));
+      assume (!res_fail || ((tag_res_entry < ent_t'(TRK_DEPTH)) && fail_out_q[res_entry]));
       assume (!dat_trk_read_done_valid
               || (live_q[dat_trk_read_done_entry] && issued_q[dat_trk_read_done_entry]));
       assume (!dat_trk_write_done_valid
@@ -187,115 +119,38 @@ module cghn_slc_tracker_props
                                        && write_q[mem_trk_bdone_entry]));
       assume (!walk_alloc || (($countones(
           walk_q
-      ) < WALK_DEPTH) && !walk_q[tag_res_s3.wb_slot] &&
-          !(dat_wb_done_valid && (dat_wb_done_slot == tag_res_s3.wb_slot))));
+      ) < WALK_DEPTH) && !walk_q[tag_res_wb_slot] &&
+          !(dat_wb_done_valid && (dat_wb_done_slot == tag_res_wb_slot))));
     end
   end
 
   // ==========================================================================
-  // Requests in admission order
+  // Ops in flight
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= '0;
-    end else begin
-      pending_q <= (pending_q & ~rdone_vec & ~bdone_vec) | admit_vec;
-    end
-  end
-
-  for (genvar e = 0; e < TRK_DEPTH; e++) begin : g_order
+  // An entry has one request op and, after a failed fill, one invalidate.
+  for (genvar e = 0; e < TRK_DEPTH; e++) begin : g_op
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        older_q[e] <= '0;
-      end else if (admit_vec[e]) begin
-        older_q[e] <= admit_older;
-      end else begin
-        older_q[e] <= older_q[e] & ~(write_q[e] ? bdone_vec : rdone_vec);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (admit_vec[e]) begin
-        write_q[e] <= ing_trk_adm_req.write;
-        id_q[e]    <= ing_trk_adm_req.id;
-        set_q[e]   <= admit_set;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Ops in flight and locks
-  // ==========================================================================
-
-  // A lock runs from the result of a hit or an allocation to retirement.
-  for (genvar e = 0; e < TRK_DEPTH; e++) begin : g_lock
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        live_q[e]     <= 1'b0;
         issued_q[e]   <= 1'b0;
         op_out_q[e]   <= 1'b0;
         fail_out_q[e] <= 1'b0;
-        lock_q[e]     <= 1'b0;
-        way_q[e]      <= '0;
       end else if (admit_vec[e] || retire_grant[e]) begin
-        live_q[e]     <= admit_vec[e];
         issued_q[e]   <= 1'b0;
         op_out_q[e]   <= 1'b0;
         fail_out_q[e] <= 1'b0;
-        lock_q[e]     <= 1'b0;
       end else begin
         if (op_fire && (op_entry == trk_t'(e))) begin
           issued_q[e]   <= issued_q[e] || (trk_tag_op.kind != OP_FILL_FAIL);
           op_out_q[e]   <= op_out_q[e] || (trk_tag_op.kind != OP_FILL_FAIL);
           fail_out_q[e] <= fail_out_q[e] || (trk_tag_op.kind == OP_FILL_FAIL);
         end
-        if (res_request && (res_entry == trk_t'(e))) begin
+        if (res_request_any && (res_entry == trk_t'(e))) begin
           op_out_q[e] <= 1'b0;
-          lock_q[e]   <= tag_res_s3.hit || tag_res_s3.alloc;
-          way_q[e]    <= tag_res_s3.way;
         end
         if (res_fail && (res_entry == trk_t'(e))) begin
           fail_out_q[e] <= 1'b0;
         end
-      end
-    end
-  end
-
-  // A walk write-back holds its way until its slot is filled.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_q <= '0;
-    end else begin
-      for (int s = 0; s < WB_DEPTH; s++) begin
-        if (walk_alloc && (tag_res_s3.wb_slot == wb_t'(s))) begin
-          walk_q[s] <= 1'b1;
-        end else if (dat_wb_done_valid && (dat_wb_done_slot == wb_t'(s))) begin
-          walk_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_alloc) begin
-      walk_set_q[tag_res_s3.wb_slot] <= tag_res_s3.set;
-      walk_way_q[tag_res_s3.wb_slot] <= tag_res_s3.way;
-    end
-  end
-
-  // ==========================================================================
-  // Retirement
-  // ==========================================================================
-
-  for (genvar e = 0; e < TRK_DEPTH; e++) begin : g_retire
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        retire_wait_q[e] <= '0;
-      end else if (!retire_want[e] || retire_grant[e]) begin
-        retire_wait_q[e] <= '0;
-      end else if (retire_wait_q[e] <= RETIRE_W'(RETIRE_BOUND)) begin
-        retire_wait_q[e] <= retire_wait_q[e] + 1'b1;
       end
     end
   end
@@ -351,7 +206,14 @@ bind cghn_slc_tracker cghn_slc_tracker_props u_cghn_slc_tracker_props (
     .tag_trk_lock_set        (tag_trk_lock_set),
     .trk_tag_lock_ways       (trk_tag_lock_ways),
     .tag_res_valid_s3        (tag_res_valid_s3),
-    .tag_res_s3              (tag_res_s3),
+    .tag_res_kind            (tag_res_s3.kind),
+    .tag_res_entry           (tag_res_s3.entry),
+    .tag_res_set             (tag_res_s3.set),
+    .tag_res_hit             (tag_res_s3.hit),
+    .tag_res_alloc           (tag_res_s3.alloc),
+    .tag_res_way             (tag_res_s3.way),
+    .tag_res_victim_wb       (tag_res_s3.victim_wb),
+    .tag_res_wb_slot         (tag_res_s3.wb_slot),
     .dat_wb_done_valid       (dat_wb_done_valid),
     .dat_wb_done_slot        (dat_wb_done_slot),
     .dat_trk_read_done_valid (dat_trk_read_done_valid),

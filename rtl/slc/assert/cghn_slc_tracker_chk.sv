@@ -77,7 +77,8 @@ module cghn_slc_tracker_chk
   // Pairwise views
   // ==========================================================================
 
-  logic     line_twice;
+  `include "cghn_slc_tracker_line_view.svh"
+
   trk_vec_t line_pred_bad;
   trk_vec_t id_pred_bad;
   logic     lock_twice;
@@ -93,19 +94,6 @@ module cghn_slc_tracker_chk
   trk_t     op_entry;
   logic     res_request;
   trk_t     res_entry;
-
-  always_comb begin
-    line_twice = 1'b0;
-    for (int i = 0; i < TRK_DEPTH; i++) begin
-      for (int j = i + 1; j < TRK_DEPTH; j++) begin
-        if (entry_live[i] && entry_live[j] && !entry_refused[i] && !entry_refused[j]
-            && !entry_line_wait[i] && !entry_line_wait[j]
-            && (entry_set[i] == entry_set[j]) && (entry_tag[i] == entry_tag[j])) begin
-          line_twice = 1'b1;
-        end
-      end
-    end
-  end
 
   // A waiter points at a live older entry of its line, or of its ID and
   // direction that has not sent its response.
