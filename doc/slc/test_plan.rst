@@ -294,6 +294,27 @@ File                               Holds                                       I
                                    order, the W register, the last R and B     ``cghn_slc_mem_props``
 =================================  ==========================================  ==============================
 
+The tracker's checker ``cghn_slc_tracker_chk``, its twin
+``cghn_slc_tracker_formal_sva`` and the proof's property module
+``cghn_slc_tracker_props`` share their views of the tracker in the same way.
+The twin and the property module differ only in the form of their
+properties, and the property module adds the environment and its own record
+of ops in flight. The files are listed below.
+
+=====================================  ==================================  ==================================
+File                                   Holds                               Included by
+=====================================  ==================================  ==================================
+``cghn_slc_tracker_shadow_order.svh``  handshakes, decoded results, and    ``cghn_slc_tracker_formal_sva``,
+                                       the direction, ID, set and older    ``cghn_slc_tracker_props``
+                                       requests of each admitted entry
+``cghn_slc_tracker_shadow_lock.svh``   live entries, their locks and       ``cghn_slc_tracker_formal_sva``,
+                                       ways, walk write-backs, the         ``cghn_slc_tracker_props``
+                                       expected lock CAM ways and the
+                                       retirement waits
+``cghn_slc_tracker_line_view.svh``     two served entries on one line      ``cghn_slc_tracker_chk``,
+                                       past their line wait                ``cghn_slc_tracker_props``
+=====================================  ==================================  ==================================
+
 3 Unit testbenches
 ==================
 
@@ -853,10 +874,10 @@ own.
 Each property below is an immediate assertion in the proof's property module
 (``formal/cghn_slc_mem_props.sv`` and ``formal/cghn_slc_tracker_props.sv``)
 and a concurrent assertion in the bound checker named, which runs in every
-top-level test at every build. The memory port's property module takes its
-shadow state from the include files of section 2.2, so the proof and the
-checkers in simulation track the port with the same logic. The properties
-are listed below.
+top-level test at every build. Both property modules take their shadow
+state from the include files of section 2.2, so the proof and the checkers
+in simulation track each unit with the same logic. The properties are listed
+below.
 
 ========  ==========  ======================================================  ===============================
 Unit      Task        Property                                                Checker in simulation
