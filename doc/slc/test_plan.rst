@@ -315,6 +315,10 @@ File                                   Holds                               Inclu
                                        past their line wait                ``cghn_slc_tracker_props``
 =====================================  ==================================  ==================================
 
+With the tracker's views in these files, ``make test-top`` ran the default
+and min lines of ``top.list`` and ``smoke_write_read`` at the max build in
+both simulators at commit 09da4dc, and all 228 runs passed.
+
 3 Unit testbenches
 ==================
 
@@ -946,3 +950,14 @@ With the memory port's shadow state in the include files of section 2.2,
 proof at commit 3553325, in 12 minutes under a load average of about 40 on
 eight cores. The memory port's ``reads`` and ``writes`` tasks took 279 s and
 496 s in that run.
+
+With the tracker's shadow state in the include files as well,
+``FORMAL_JOBS=2 FORMAL_TIMEOUT=2400 make formal`` passed every task of every
+proof at commit 09da4dc, in under five minutes under a load average of about
+23 on eight cores. The tracker's ``order`` and ``locks`` tasks took 86 s and
+145 s in that run. Run with sby alone, the ``order`` task builds the same
+AIGER model as before the change, gate for gate. The ``locks`` model has five
+more gates, because the shared lock shadow takes a request result only when
+it names a tracker entry, which the proof assumes of every request result.
+The lock CAM fault and the ID tail fault of section 6.1 were planted again
+on copies of the RTL, and failed ``locks`` at step 2 and ``order`` at step 4.
