@@ -294,6 +294,31 @@ File                               Holds                                       I
                                    order, the W register, the last R and B     ``cghn_slc_mem_props``
 =================================  ==========================================  ==============================
 
+The tracker's checker ``cghn_slc_tracker_chk``, its twin
+``cghn_slc_tracker_formal_sva`` and the proof's property module
+``cghn_slc_tracker_props`` share their views of the tracker in the same way.
+The twin and the property module differ only in the form of their
+properties, and the property module adds the environment and its own record
+of ops in flight. The files are listed below.
+
+=====================================  ==================================  ==================================
+File                                   Holds                               Included by
+=====================================  ==================================  ==================================
+``cghn_slc_tracker_shadow_order.svh``  handshakes, decoded results, and    ``cghn_slc_tracker_formal_sva``,
+                                       the direction, ID, set and older    ``cghn_slc_tracker_props``
+                                       requests of each admitted entry
+``cghn_slc_tracker_shadow_lock.svh``   live entries, their locks and       ``cghn_slc_tracker_formal_sva``,
+                                       ways, walk write-backs, the         ``cghn_slc_tracker_props``
+                                       expected lock CAM ways and the
+                                       retirement waits
+``cghn_slc_tracker_line_view.svh``     two served entries on one line      ``cghn_slc_tracker_chk``,
+                                       past their line wait                ``cghn_slc_tracker_props``
+=====================================  ==================================  ==================================
+
+With the tracker's views in these files, ``make test-top`` ran the default
+and min lines of ``top.list`` and ``smoke_write_read`` at the max build in
+both simulators at commit 09da4dc, and all 228 runs passed.
+
 3 Unit testbenches
 ==================
 
@@ -853,10 +878,10 @@ own.
 Each property below is an immediate assertion in the proof's property module
 (``formal/cghn_slc_mem_props.sv`` and ``formal/cghn_slc_tracker_props.sv``)
 and a concurrent assertion in the bound checker named, which runs in every
-top-level test at every build. The memory port's property module takes its
-shadow state from the include files of section 2.2, so the proof and the
-checkers in simulation track the port with the same logic. The properties
-are listed below.
+top-level test at every build. Both property modules take their shadow
+state from the include files of section 2.2, so the proof and the checkers
+in simulation track each unit with the same logic. The properties are listed
+below.
 
 ========  ==========  ======================================================  ===============================
 Unit      Task        Property                                                Checker in simulation
@@ -925,3 +950,14 @@ With the memory port's shadow state in the include files of section 2.2,
 proof at commit 3553325, in 12 minutes under a load average of about 40 on
 eight cores. The memory port's ``reads`` and ``writes`` tasks took 279 s and
 496 s in that run.
+
+With the tracker's shadow state in the include files as well,
+``FORMAL_JOBS=2 FORMAL_TIMEOUT=2400 make formal`` passed every task of every
+proof at commit 09da4dc, in under five minutes under a load average of about
+23 on eight cores. The tracker's ``order`` and ``locks`` tasks took 86 s and
+145 s in that run. Run with sby alone, the ``order`` task builds the same
+AIGER model as before the change, gate for gate. The ``locks`` model has five
+more gates, because the shared lock shadow takes a request result only when
+it names a tracker entry, which the proof assumes of every request result.
+The lock CAM fault and the ID tail fault of section 6.1 were planted again
+on copies of the RTL, and failed ``locks`` at step 2 and ``order`` at step 4.
