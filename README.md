@@ -259,7 +259,9 @@ Features:
 
 Each figure below names the make target that measured it, on the present
 RTL (seed 1 for the simulations). `make measure` runs the slice's four
-figures in the four-state simulator after the home node's. The runs of
+figures in the four-state simulator after the home node's. `make test`
+runs the test of every row of the request table at the default, min, mid
+and max builds in both simulators, and the runs of
 `dv/slc/tests/regress.list` run only under `make regress`.
 
 | Figure | Target | Measured | Make target |
