@@ -1,3 +1,4 @@
++incdir+rtl/slc/assert
 rtl/slc/cghn_slc_pkg.sv
 rtl/prim/cghn_first_one.sv
 rtl/prim/cghn_first_one_prefix.sv
