@@ -404,12 +404,12 @@ vl_build = $(call model_build,env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
              $(VL_TEST_FLAGS) --build-jobs $(or $(strip $4),$(VL_BUILD_JOBS)) \
              --top-module $1 -Mdir $(@:.model=.obj) -o $1 $2,$3)
 
-# The home node's max model in Verilator takes most of the build limit, so
-# when a run wants it, the slice's models start only after it, to leave it
-# the machine.
+# The home node's max model in Verilator takes most of the build limit, and
+# its runs come last and take minutes each, so when a list holds them the
+# slice's models start only after those runs, to leave them the machine.
 VL_TOP_MAX_RUNS := $(strip $(foreach result,$(TOP_RESULTS),$(if $(and \
                      $(findstring /verilator/top/,$(result)),$(findstring .max.,$(result))),$(result))))
-SLC_AFTER       := $(if $(VL_TOP_MAX_RUNS),$(VL_DIR)/top/max.model)
+SLC_AFTER       := $(VL_TOP_MAX_RUNS)
 
 # Parts of a top-level run, for the recipes below
 top_name  = $(call run_test_name,$*)
