@@ -78,20 +78,21 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        follow the corner. An input delay taken from a clock pin of the tree
        (``set_input_delay -reference_pin``) could, and was not tried.
    * - Seed sweep
-     - ``make regress`` in the four-state simulator on the present RTL
-       passed 80 of 80 runs at the min build, 90 of 90 at the default build
-       and 90 of 90 at the mid build (seeds 1 to 10 of every test), and 28 of
-       28 at the max build, where ``random_mix`` and ``sf_victim`` seeds 1 to
-       10 and ``scrub_crossing`` seeds 1 to 8 ran and the other 62 max runs
-       were stopped for time. Before the fence, response and arbiter changes,
-       max seeds 3 to 10 passed 72 of 72 and seeds 1 and 2 passed 18 of 18.
-       In Verilator the sweep ran on the RTL before the snoop engine, fence,
-       response and arbiter changes and passed 349 of 350 runs, every build
-       at seeds 1 to 10. The failure is ``fault_recoverable`` at the max
-       build, seed 6 (the ingress log row). After each of those changes the
-       min build's ``random_mix``, ``sf_victim``, ``scrub_crossing`` and
-       ``hang_one_set_owned`` passed 40 of 40 in Verilator. The mid, default
-       and max builds were not swept in Verilator on the present RTL.
+     - ``make regress`` (seeds 1 to 10 of every line of
+       ``dv/tests/regress.list``) was started on the present RTL in both
+       simulators, with a wall limit of 3,000 s a run, and did not finish.
+       In Verilator every run ended at the min, default and mid builds and
+       passed, 80 of 80, 90 of 90 and 90 of 90. At the max build 81 runs
+       passed and none failed a check, while ``hang_one_set_owned`` seeds 1
+       to 5 ran out of the wall limit with the machine given to other work
+       at a higher priority, each after a few minutes of CPU time, and
+       seeds 6 to 10 had not ended. In the four-state simulator only the
+       max build was reached: ``random_mix`` and ``sf_victim`` seeds 1 to 10
+       and ``scrub_crossing`` seeds 1 to 4 and 7 passed, seeds 5 and 6 of
+       ``scrub_crossing`` ran out of the wall limit in the same way, and
+       the other runs of the list were not started. A four-state run at the
+       max build took 5 to 15 minutes of wall time on the loaded machine.
+       The slice's list was not run.
    * - Presence check and scrub moves
      - ``lost_readout`` at the default build, seed 1, failed in Verilator
        because the presence check ran four cycles before the SnpCleanInvalid

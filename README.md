@@ -161,17 +161,13 @@ when setup and hold also shared one uncertainty of 50 ps
 a wall budget of 2,400 s (`make pnr LEC_WALL_SECONDS=2400`), and
 `make gates` passed on that netlist.
 
-`make regress` ran in the four-state simulator on the present RTL: 80 of 80
-runs at the min build, 90 of 90 at the default build and 90 of 90 at the
-mid build (seeds 1 to 10 of every test), and 28 of 28 at the max build
-(`random_mix` and `sf_victim` seeds 1 to 10, `scrub_crossing` seeds 1 to 8),
-where the other max runs were stopped for time. On the RTL before the fence,
-response and arbiter changes the max build passed 72 of 72 runs at seeds 3
-to 10. In Verilator the sweep passed 349 of 350 runs on the RTL before the
-snoop engine, fence, response and arbiter changes, and the min build's
-`random_mix`, `sf_victim`, `scrub_crossing` and `hang_one_set_owned` passed
-40 of 40 after each of those changes. The failure, `fault_recoverable` at
-the max build, seed 6, is listed. `doc/known_issues.rst` gives the details.
+`make regress` was started on the present RTL in both simulators and did
+not finish. In Verilator it passed every run at the min, default and mid
+builds (80, 90 and 90) and 81 runs at the max build, where five runs of
+`hang_one_set_owned` ran out of the wall limit on a loaded machine and five
+had not ended. In the four-state simulator only 25 runs at the max build
+were made, and they passed. No run failed a check. `doc/known_issues.rst`
+gives the details.
 
 `make ci` on a clean clone with an empty home folder, run once with the
 slice added, passed lint and elaboration of both blocks at every build,
