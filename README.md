@@ -146,9 +146,9 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
 | Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
-| Mutants killed | every row marked for CI | 52 of 52 | `make mutants-ci` (run by `make ci`) |
-| Line and branch coverage | 90% | 99.5% and 97.5% | `make coverage-report` (run by `make ci`) |
-| Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report` (run by `make ci`) |
+| Mutants killed | every row marked for CI | 51 of 51 | `make mutants-ci-home` (run by `make ci`) |
+| Line and branch coverage | 90% | 99.5% and 97.7% | `make coverage-report-home` (run by `make ci`) |
+| Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report-home` (run by `make ci`) |
 
 The proof of the synthesized netlist takes the reset synchronizer apart: it
 is proved alone, and the design is proved with it and the RAM macros as
@@ -169,19 +169,17 @@ had not ended. In the four-state simulator only 25 runs at the max build
 were made, and they passed. No run failed a check. `doc/known_issues.rst`
 gives the details.
 
-`make ci` on a clean clone with an empty home folder, run once with the
-slice added, passed lint and elaboration of both blocks at every build,
-every run of the slice in both simulators (202 runs, 101 in each), the
-home node's runs in the four-state simulator and at the min, default and
-mid builds in Verilator, the home node's 52 mutants marked for CI and the
-slice's 20. It
-failed on the home node's max build in Verilator, whose model passed the
-2,400 s build limit while the slice's four models were built beside it, so
-that build's runs could not run. The Makefile now starts the slice's models
-only after that model and gives that model four build jobs, and `make ci` was
-not run again after the change.
-On the release's own run the whole check took 28 minutes; with the slice it
-is expected to take longer, by the slice's runs.
+`make ci` on a clean clone with an empty home folder took 67 minutes on the
+8-core machine, past the half-hour aim (`doc/known_issues.rst`). It passed
+every proof, lint and elaboration of both blocks at every build, the home
+node's 51 mutants marked for CI and the slice's 29, and both coverage
+reports, and 965 of 970 runs. Two runs of the home node's max build in
+Verilator (`fault_mix` seed 10 and `case_fence_victim_owner`) ran out of
+the 300 s test limit while the slice's models were built and its runs made
+beside them, and the slice tracker's unit testbench did not build in
+Verilator for want of its checker's include folder. Both causes are
+fixed: the slice's models now start after those runs, and the testbench's
+file list names the folder.
 
 ## System cache slice
 
@@ -269,8 +267,8 @@ and max builds in both simulators, and the runs of
 | Slice clean under a full-rate write flood over one set, W at half rate | 68,436 cycles (interface section 8.4) | 8,724 cycles | `make test` (`walk_write_flood`) |
 | Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -223.3 ps (missed, see the known issues) | `make synth-slc` |
 | Cells at the default build | | 351,120 | `make synth-slc` |
-| Mutants killed | every row marked for CI | 29 of 29 rows marked for CI, 29 of 30 in all (m24 waived) | `make mutants-ci-slc` |
-| Line and branch coverage | 90% | 99.8% and 99.8% | `make coverage-report-slc` (run by `make ci`) |
+| Mutants killed | every row marked for CI | 29 of 29 rows marked for CI, 29 of 30 in all (m24 waived) | `make mutants-ci-slc` (run by `make ci`) |
+| Line and branch coverage | 90% | 100.0% and 99.8% | `make coverage-report-slc` (run by `make ci`) |
 
 The slice has not been placed and routed. `doc/slc/known_issues.rst` lists
 this and every other open item.
