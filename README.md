@@ -77,11 +77,11 @@ system cache slice, a block of its own that sits below the home nodes
 
 ## Build and test
 
-The test command is `make ci`. For both blocks it runs lint (Verilator and
-slang on the default, min, mid and max builds), the synthesis elaboration
-check, the mutants marked for CI and every unit and top-level test in both
-simulators. For the home node it also runs the formal proofs, and for each
-block the coverage report. Known failures, listed with their reason in
+The test command is `make ci`. It runs the formal proofs of both blocks
+first and alone, then for both blocks lint (Verilator and slang on the
+default, min, mid and max builds), the synthesis elaboration check, the
+mutants marked for CI and every unit and top-level test in both simulators,
+and last the coverage report of each block. Known failures, listed with their reason in
 `dv/tests/known_fail.list` and `dv/slc/tests/known_fail.list`, are reported
 without failing the run. `TEST=slc:NAME` picks a test of the slice alone.
 The tool set-up and the commands of the simulator, synthesis, the router and
