@@ -167,6 +167,14 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
      - ``stale_bits_stress`` caches 384 lines in 16,384 entries, so most
        entries are stale by construction. It measures about 40% and is
        carried as a known failure. The target is measured by ``stale_bits``.
+   * - CI time past the half-hour aim
+     - ``make ci`` with both blocks took 67 minutes on a clean clone on the
+       8-core machine, with a load average near 40 through most of the run.
+       The home node's max model in Verilator built in 34 minutes of its
+       2,400 s build limit beside the four-state runs, and the slice's
+       models wait for its runs. Each four-state run takes more than one
+       core, which the job count does not allow for. The run was not made
+       shorter.
    * - Makefile size
      - The Makefile has 811 lines. The checks for missing files and the model
        build recipes are folded, and ``make ci`` runs every check in one
