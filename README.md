@@ -161,13 +161,11 @@ when setup and hold also shared one uncertainty of 50 ps
 a wall budget of 2,400 s (`make pnr LEC_WALL_SECONDS=2400`), and
 `make gates` passed on that netlist.
 
-`make regress` was started on the present RTL in both simulators and did
-not finish. In Verilator it passed every run at the min, default and mid
-builds (80, 90 and 90) and 81 runs at the max build, where five runs of
-`hang_one_set_owned` ran out of the wall limit on a loaded machine and five
-had not ended. In the four-state simulator only 25 runs at the max build
-were made, and they passed. No run failed a check. `doc/known_issues.rst`
-gives the details.
+`make regress` on the present RTL passed all 350 runs in Verilator (min 80,
+default 90, mid 90, max 90). In the four-state simulator it did not finish:
+25 runs at the max build were made and passed, two ran out of the wall
+limit on a loaded machine, and the other builds were not started.
+`doc/known_issues.rst` gives the details.
 
 `make ci` on a clean clone with an empty home folder took 67 minutes on the
 8-core machine, past the half-hour aim (`doc/known_issues.rst`). It passed
@@ -179,7 +177,11 @@ the 300 s test limit while the slice's models were built and its runs made
 beside them, and the slice tracker's unit testbench did not build in
 Verilator for want of its checker's include folder. Both causes are
 fixed: the slice's models now start after those runs, and the testbench's
-file list names the folder.
+file list names the folder. A second run with both fixes stopped when the
+machine's disk filled with the build folders of other work, after 484 runs
+had passed (the slice tracker's unit testbench among them, in both
+simulators) and 15 of the max build's Verilator runs, with the max model
+built in 26 minutes. `make ci` has not run whole since the two fixes.
 
 ## System cache slice
 
