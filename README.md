@@ -178,10 +178,10 @@ beside them, and the slice tracker's unit testbench did not build in
 Verilator for want of its checker's include folder. Both causes are
 fixed: the slice's models now start after those runs, and the testbench's
 file list names the folder. A second run with both fixes stopped when the
-machine's disk filled with the build folders of other work, after 484 runs
-had passed (the slice tracker's unit testbench among them, in both
-simulators) and 15 of the max build's Verilator runs, with the max model
-built in 26 minutes. `make ci` has not run whole since the two fixes.
+machine's disk filled with the build folders of other work. By then 483
+runs had passed and none had failed but the listed `stale_bits_stress`,
+among them the slice tracker's unit testbench in both simulators and 15 of
+the max build's Verilator runs, whose model built in 26 minutes. `make ci` has not run whole since the two fixes.
 
 ## System cache slice
 
