@@ -171,7 +171,8 @@ limit on a loaded machine, and the other builds were not started.
 8-core machine, past the half-hour aim (`doc/known_issues.rst`). It passed
 every proof, lint and elaboration of both blocks at every build, the home
 node's 51 mutants marked for CI and the slice's 29, and both coverage
-reports, and 965 of 970 runs. Two runs of the home node's max build in
+reports. Of its 970 runs 965 passed and two were the listed
+`stale_bits_stress`. Two runs of the home node's max build in
 Verilator (`fault_mix` seed 10 and `case_fence_victim_owner`) ran out of
 the 300 s test limit while the slice's models were built and its runs made
 beside them, and the slice tracker's unit testbench did not build in
@@ -180,8 +181,10 @@ fixed: the slice's models now start after those runs, and the testbench's
 file list names the folder. A second run with both fixes stopped when the
 machine's disk filled with the build folders of other work. By then 483
 runs had passed and none had failed but the listed `stale_bits_stress`,
-among them the slice tracker's unit testbench in both simulators and 15 of
-the max build's Verilator runs, whose model built in 26 minutes. `make ci` has not run whole since the two fixes.
+among them the slice tracker's unit testbench in the four-state simulator
+and 15 of the max build's Verilator runs, whose model built in 26 minutes.
+That testbench also passed in Verilator through `make test-unit`. `make ci`
+has not run whole since the two fixes.
 
 ## System cache slice
 
