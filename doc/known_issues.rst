@@ -172,8 +172,10 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        The home node's max model in Verilator built in 34 minutes of its
        2,400 s build limit beside the four-state runs, and the slice's
        models wait for its runs. Each four-state run takes more than one
-       core, which the job count does not allow for. The run was not made
-       shorter.
+       core, which the job count does not allow for. Two max-build runs in
+       Verilator that take about 85 s alone ran out of the 300 s test limit
+       at that load, and the slice's models now wait for those runs. The
+       run was not made shorter.
    * - Makefile size
      - The Makefile has 811 lines. The checks for missing files and the model
        build recipes are folded, and ``make ci`` runs every check in one

@@ -183,8 +183,10 @@ machine's disk filled with the build folders of other work. By then 483
 runs had passed and none had failed but the listed `stale_bits_stress`,
 among them the slice tracker's unit testbench in the four-state simulator
 and 15 of the max build's Verilator runs, whose model built in 26 minutes.
-That testbench also passed in Verilator through `make test-unit`. `make ci`
-has not run whole since the two fixes.
+That testbench also passed in Verilator through `make test-unit`, and the
+two runs that had run out of the limit passed from the same max model on an
+idle machine in 84 s and 87 s. `make ci` has not run whole since the two
+fixes.
 
 ## System cache slice
 
