@@ -407,9 +407,8 @@ vl_build = $(call model_build,env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 # The home node's max model in Verilator takes most of the build limit, and
 # its runs come last and take minutes each, so when a list holds them the
 # slice's models start only after those runs, to leave them the machine.
-VL_TOP_MAX_RUNS := $(strip $(foreach result,$(TOP_RESULTS),$(if $(and \
-                     $(findstring /verilator/top/,$(result)),$(findstring .max.,$(result))),$(result))))
-SLC_AFTER       := $(VL_TOP_MAX_RUNS)
+SLC_AFTER := $(strip $(foreach result,$(TOP_RESULTS),$(if $(and \
+               $(findstring /verilator/top/,$(result)),$(findstring .max.,$(result))),$(result))))
 
 # Parts of a top-level run, for the recipes below
 top_name  = $(call run_test_name,$*)
