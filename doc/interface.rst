@@ -958,15 +958,34 @@ backpressure on every channel. An RRESP or BRESP other than OKAY is an error
 
 The syndrome log is a FIFO of 16 entries. Each entry is two 32-bit words. Word
 0 holds the source in bits 31:28, the error code in bits 27:24, the cluster in
-bits 23:20 and an identifier in bits 19:8 (the transaction ID for an ingress
-error, the tracker index for a transaction error or a memory error, the set
-for a set-full error, and for a fence the waits that timed out, as bits of
-word 0: bit 8 a snoop response, bit 9 write data, of a write-back or of a
-snoop, or CompAck, bit 10 a downstream credit, and bit 11 a UD grant sent
-after ``coh_req`` fell, section 10). Word 1 holds the line number. A fence
-caused by a wait other than a snoop is logged as a timeout entry followed by
-the fence entry, and a snoop timeout is logged by itself when it happens. A
-fence for a UD grant is logged by its fence entry alone.
+bits 23:20 and an identifier in bits 19:8. Word 1 holds the line number.
+
+The identifier is the transaction ID for an ingress error, an illegal request
+or a poison entry, the tracker index for a bad snoop response, bad write data
+or a memory error, and the set for a set-full error. A snoop timeout entry
+carries the snoop's tracker index. A fence entry carries the causes of the
+fence as the bits of word 0 given below, and the timeout entry logged before
+a fence carries the wait bits of its fence entry.
+
+===  ==========================================================================
+Bit  Cause of the fence
+===  ==========================================================================
+8    a snoop response timed out
+9    write data, of a write-back or of a snoop, or a CompAck timed out
+10   a downstream credit wait timed out
+11   a UD grant was sent after ``coh_req`` fell (section 10)
+===  ==========================================================================
+
+Word 1 of a timeout or fence entry holds the line of the wait that timed out,
+one of them when several time out in one cycle, and for bit 11 the granted
+line. A fence caused by a wait other than a snoop is logged as a timeout entry
+followed by the fence entry, and a snoop timeout is logged by itself when it
+happens. A fence for a UD grant is logged by its fence entry alone.
+
+The entry of a refused SRSP flit carries the error code of its ingress check
+(1, 2 or 6), or 0 when the snoop engine refuses it. Timeout and fence entries
+carry error 0. A bad CompAck entry carries error 7, the flit's tracker index
+and the line of that tracker entry, or 0 if the entry is free.
 
 A memory read error names the requester of the read. A memory write error
 names the cluster that sent the data written: the requester of a

@@ -134,18 +134,16 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        kind only. Counting these drops needs a drop output of the tracker,
        which this change did not add.
    * - Specification and RTL apart on log contents
-     - A reading of the RTL against sections 9.3 and 13.1 found four places
+     - A reading of the RTL against sections 9.3 and 13.1 found three places
        where they differ and no test tells them apart. A cluster short of
        SNP credits past the limit raises the snoop timeout (fence cause bit
        8, with the snoop engine's own timeout entry), where section 9.3
-       names a downstream credit wait and section 13.1 gives it bit 10. A
-       poison entry (source 8) carries the transaction ID, where section
-       13.1 gives the tracker index. Word 1 of a fence entry and of the
-       fence unit's timeout entry is 0, where section 13.1 gives the line,
-       and the identifier of a timeout entry is not specified. A scrub probe
-       also waits for a free scrub slot and a free internal tracker entry,
-       beside the three conditions of the register section. The RTL was not
-       changed while the seed sweep ran on it.
+       names a downstream credit wait and section 13.1 gives it bit 10.
+       Word 1 of a fence entry and of the fence unit's timeout entry is 0,
+       where section 13.1 gives the line. A scrub probe also waits for a
+       free scrub slot and a free internal tracker entry, beside the three
+       conditions of the register section. The RTL was not changed while
+       the seed sweep ran on it.
    * - Protocol model finding without a top-level test
      - Finding 9 of the protocol models (``model_owner_upgrade_fenced``)
        has no top-level test, and
