@@ -167,7 +167,8 @@ Field          Width    Meaning
 ``op``         2        0 snoop response, 1 snoop response with data, 2 CompAck
 ``trk_idx``    TRK_W    tracker index from the snoop or the response
 ``way``        WAY_W    way from the snoop ID, zero for CompAck
-``state``      3        cluster state after the snoop: 0 I, 1 S, 2 E, 3 M, 4 O
+``state``      3        cluster state after the snoop: 0 I, 1 S, 2 E, 3 M, 4 O,
+                        ignored for CompAck
 ``parity``     1        header parity
 =============  =======  ===========================================================
 
@@ -520,7 +521,8 @@ The following rules complete the table.
    table is the only other way a poisoned entry leaves the snoop filter.
 #. CleanShared, CleanInvalid and MakeInvalid snoop the requester as well when
    it is a holder, so a requester that owns the line dirty has its data
-   written to memory like any other owner.
+   written to memory like any other owner. A CleanShared of an SC line snoops
+   nobody, the requester included.
 #. A CleanShared, CleanInvalid or MakeInvalid whose line has a memory write
    outstanding holds its Comp until that write's BRESP, and a BRESP error
    turns the Comp into error 9.
@@ -541,9 +543,10 @@ The following rules complete the table.
    clusters is served as INV for a read, so the requester gets UC.
 #. Outside fencing, an OW line that loses its owner becomes SC of the
    remaining holders, or INV if none remain.
-#. Write data marked invalid from the recorded owner of a UQ line is dropped,
-   and the entry stays INV as the lookup wrote it, because the home cannot
-   tell whether the owner held the line clean.
+#. Write data marked invalid or clean from the recorded owner of a UQ line is
+   dropped without a memory write, and the entry stays INV as the lookup wrote
+   it. Clean data matches memory, and the home cannot tell whether an owner
+   that sends invalid data held the line clean.
 #. Software clears a lost line by writing its line number to ``LOST_CLEAR``,
    and from then on the line is served as INV. The write clears the line
    only if its table entry has been shown to software by a ``LOST_SELECT``
@@ -701,6 +704,8 @@ Fencing cluster F does the following:
   poisoned as below.
 - Every outstanding snoop to F completes as a miss with no data. A
   transaction that needed F's dirty data answers its requester with error 8.
+  A read that gets error 8 because its owner was fenced while the read
+  waited for the owner's answer makes no poison entry.
 - F's own transactions keep their tracker entries until every memory and
   snoop response they wait for has arrived. Their messages to F are dropped.
   When one ends, F alone is removed from its line's entry, the other holders
@@ -719,10 +724,13 @@ Fencing cluster F does the following:
   reached F, still waited in the home for a credit, or was dropped at the
   fence, and whether or not its CompAck had arrived, because the snoop
   filter already names F as the owner. A request of F that had not been
-  decided at the fence is discarded and poisons nothing, and a grant of SC
-  poisons nothing. After the CompAck the line is one that F owns, and the
-  transaction's own update and the fence walk both leave it poisoned, so the
-  outcome does not depend on which of them reaches the entry first.
+  decided at the fence is discarded and poisons nothing. A request is decided
+  by the lookup that lets it go ahead. One that waits behind a transaction of
+  its line, for a way or for its victim's back-invalidation is not yet
+  decided. A grant of SC poisons nothing. After the CompAck the line is one
+  that F owns, and the transaction's own update and the fence walk both leave
+  it poisoned, so the outcome does not depend on which of them reaches the
+  entry first.
 - F's presence bits are masked in every later lookup, and a line that F owned
   is treated as poisoned. This holds also where the snoop filter change that
   made F the owner, or that chose F's line as a victim, is applied after the

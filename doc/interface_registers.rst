@@ -57,7 +57,7 @@ Register            Bits     Field               Meaning
 ``PARAM``           25:24    ``INSTANCE``        instance strap ``soc_hn_instance``
 ``CTRL``            0        ``SCRUB_ENABLE``    the scrubber issues probes when set
 ``SCRUB_INTERVAL``  15:0     ``INTERVAL``        one probe due every ``INTERVAL`` cycles
-``TIMEOUT``         15:0     ``TIMEOUT``         the wait timeout, ticked in eighths
+``TIMEOUT``         15:0     ``TIMEOUT``         the wait timeout, ticked in eighths, at least 16
 ``STATUS``          0        ``INIT_DONE``       the snoop filter init walk has finished
 ``STATUS``          1        ``WALK_BUSY``       a leave or fence walk is running or queued
 ``STATUS``          2        ``SYND_VALID``      the syndrome log holds an entry
