@@ -737,8 +737,8 @@ therefore accepted while the logic behind the port is in reset or
 initializing. In reset the slice also holds every other valid and ready
 output of both AXI ports low.
 
-``slc_apb_pready`` is low in cycles 0 and 1 and high in every access phase
-from cycle 2 on, so an APB transfer whose access phase starts before cycle 2
+``slc_apb_pready`` is low in cycles 0 to 2 and high in every access phase
+from cycle 3 on, so an APB transfer whose access phase starts before cycle 3
 waits until then. Registers can be read and written during the init walk,
 and a maintenance command is refused until it ends.
 

@@ -700,11 +700,11 @@ older request of the same ID, on which a lock holder may wait, free to go.
 11 Registers
 ============
 
-The APB port has no wait states. ``PREADY`` rises the cycle after reset
-release, and a write takes effect at the end of its access phase. The
-partition table sits in flops and drives the tag pipeline directly, which
-samples it in s1. The count clears leave as pulses one cycle after the
-write.
+The APB port has no wait states. ``PREADY`` rises in cycle 3, the cycle
+after the logic leaves reset (interface section 11), and a write takes
+effect at the end of its access phase. The partition table sits in flops and
+drives the tag pipeline directly, which samples it in s1. The count clears
+leave as pulses one cycle after the write.
 
 A maintenance command is refused while a walk runs, while a command
 accepted in the previous cycle is still on its way to the maintenance unit,
