@@ -1099,7 +1099,11 @@ header in word 1 instead.
 The figures below are the targets that the design is measured against.
 A ReadShared or ReadUnique that misses the snoop filter on an idle block has
 ``hn_axi_arvalid`` high in the fifth cycle after the cycle in which it was
-valid on REQ with a credit (target six). With six clusters sending a random
-read and write mix and a memory of 40 cycles latency, the data path moves at
-least 0.425 lines per cycle. A cluster that goes silent is fenced within
-4,096 cycles, and the other clusters' traffic completes.
+valid on REQ with a credit (target six). With six clusters sending random
+reads, stores and write-backs to a memory of 40 cycles latency, the data path
+moves at least 0.425 lines per cycle, counted as the lines that leave the data
+buffer to the clusters on DAT and to memory on W. Each cluster keeps up to 16
+requests outstanding and up to 64 lines cached, over 512 lines that the six
+clusters share, and writes back every dirty line that it evicts, so memory
+sees about two writes for every five lines read. A cluster that goes silent
+is fenced within 4,096 cycles, and the other clusters' traffic completes.

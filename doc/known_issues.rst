@@ -77,6 +77,15 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        176 ps later than the 250 ps that the SDC gives. One SDC value cannot
        follow the corner. An input delay taken from a clock pin of the tree
        (``set_input_delay -reference_pin``) could, and was not tried.
+   * - Throughput with every line read written back
+     - The throughput target is met with about two memory writes for every
+       five lines read (section 14). When every line read is written back,
+       the memory port's outstanding-write table (8 entries, each kept
+       until its BRESP, section 12) allows about 8 writes per round trip of
+       a write, and holds the data path near 0.35 lines per cycle at a
+       40-cycle memory, under the target of 0.425. This figure is derived
+       from the table size and the memory round trip and has not been
+       measured.
    * - Seed sweep
      - ``make regress`` (seeds 1 to 10 of every line of
        ``dv/tests/regress.list``) was run on the present RTL in both

@@ -486,8 +486,10 @@ the clusters' WDAT beats compete for the writes, and the clusters' DAT reads
 and the AXI W reads compete for the reads, through work-conserving
 round-robin arbiters.
 
-The budget for the throughput target (0.425 lines per cycle, half reads and
-half writes, 40-cycle memory) is given below.
+The budget for the throughput target (0.425 lines per cycle at the mix of
+interface section 14, 40-cycle memory) is given below. The AXI loads take the
+proportions of a run of ``throughput`` (seed 1, Verilator), which made 1,942
+memory reads and 772 memory writes while 3,368 lines went to the clusters.
 
 ===========================  ======================  ======================
 Resource                     Load                    Capacity
@@ -496,7 +498,10 @@ tracker admission            0.43 per cycle          1 per cycle
 snoop filter ops             about 0.58 per cycle    1 per cycle
 data buffer writes           0.85 beats per cycle    2 beats per cycle
 data buffer reads            0.85 beats per cycle    2 beats per cycle
-AXI R and AXI W              0.43 beats per cycle    1 beat per cycle each
+AXI R                        0.40 beats per cycle    1 beat per cycle
+AXI W                        0.16 beats per cycle    1 beat per cycle
+outstanding-write table      0.08 writes per cycle   8 per write round trip,
+                                                     about 0.17 per cycle
 tracker entries              about 22                56
 ===========================  ======================  ======================
 

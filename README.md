@@ -132,7 +132,7 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Miss latency, REQ to `arvalid` | 6 cycles | 5 cycles | `make measure` (`miss_latency`) |
-| Data path throughput, six clusters, 40-cycle memory | 0.425 lines per cycle | 0.582 lines per cycle | `make measure` (`throughput`) |
+| Data path throughput, six clusters, 40-cycle memory, about two memory writes for every five reads (interface section 14) | 0.425 lines per cycle | 0.582 lines per cycle | `make measure` (`throughput`) |
 | Stale presence bits, 2,048-line caches, 30% silent drops, probe every 16 cycles | under 10% | 8.50% | `make measure` (`stale_bits`) |
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
 | Healthy snoop wait beside a cluster short of SNP credits, idle block | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
