@@ -11,8 +11,8 @@ Congaree-HN Coherent Home Node: Known Issues
 
 Each row below is a failing test, a missed target or a weakness found by a
 test, a proof, a review or a reading of the design, with its reason. None
-of them is a known data corruption or hang. The tests named here are listed
-in ``dv/tests/known_fail.list``, so CI reports them without failing.
+of them is a known data corruption or hang. A test named here that fails is
+listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +142,23 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        counted therefore add up exactly to the entries made for every other
        kind only. Counting these drops needs a drop output of the tracker,
        which this change did not add.
+   * - Ingress log entries lost with the log not full
+     - An ingress entry is lost at its slot when the previous entry of its
+       cluster and channel still waits there, even with the log far from
+       full (section 13.1). This is short of the requirement that a bad
+       request gets an error response and a syndrome log entry. The loss is
+       counted in ``CNT_SYND_DROPS`` and marked by bit 11 of the next entry
+       of the slot, and an entry made at least 15 x N_CLUSTERS cycles after
+       the previous one of its slot is never lost there. A rule that kept
+       every entry was built and left out for timing.
+       ``fault_recoverable`` at the max build, seed 6, shows the loss. There
+       beat 1 of a refused write lost its entry with the log nearly empty,
+       which failed the run under the old rule of section 13.1. The reference
+       model now checks the log to the present rule, and the run passes in
+       both simulators (Verilator in ``make regress``, four-state in
+       ``make test-top``), as does ``log_refusals``, which refuses flits of
+       several clusters and channels in the same cycles with the log nearly
+       empty.
    * - Specification and RTL apart on log contents
      - A reading of the RTL against sections 9.3 and 13.1 found three places
        where they differ and no test tells them apart. A cluster short of
@@ -200,17 +217,6 @@ named.
 
    * - Item
      - Closed by
-   * - Ingress log entries lost with the log not full
-     - Section 13.1 now loses an ingress entry only at its slot, when the
-       slot still holds the previous entry of its cluster and channel, never
-       after a gap of 15 x N_CLUSTERS cycles, and counts every lost entry in
-       ``CNT_SYND_DROPS``. The reference model checks the log exactly to
-       that rule, and ``log_refusals`` refuses flits of several clusters and
-       channels in the same cycles with the log nearly empty.
-       ``fault_recoverable`` at the max build, seed 6, which lost an entry
-       with the log far from full under the old rule, passes in both
-       simulators (Verilator in ``make regress``, four-state in
-       ``make test-top``).
    * - Snoop syndrome slot cleared by a second event
      - An event that finds its syndrome slot of the snoop engine full is now
        dropped and counted, and the waiting entry is kept. The bound checker

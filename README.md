@@ -44,8 +44,10 @@ system cache slice, a block of its own that sits below the home nodes
 - ReadShared, ReadUnique, Upgrade, WriteBackFull, Evict, CleanShared,
   CleanInvalid and MakeInvalid, with cache-to-cache forwarding and owner
   hand-off into O.
-- Ingress checks of parity, opcode, address, duplicate IDs and credits, each
-  answered with an error response and a syndrome log entry.
+- Ingress checks of parity, opcode, address, duplicate IDs and credits. A
+  refused request sent with a credit gets an error response. Its syndrome
+  log entry is lost, and counted, when the previous entry of its cluster
+  and channel still waits at the ingress (`doc/known_issues.rst`).
 - A tracker of 64 entries with an address-hazard CAM, per-line ordering, a
   replay queue, a two-cycle retirement and an admission register that picks
   the next cluster's request a cycle ahead.
