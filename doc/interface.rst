@@ -167,7 +167,8 @@ Field          Width    Meaning
 ``op``         2        0 snoop response, 1 snoop response with data, 2 CompAck
 ``trk_idx``    TRK_W    tracker index from the snoop or the response
 ``way``        WAY_W    way from the snoop ID, zero for CompAck
-``state``      3        cluster state after the snoop: 0 I, 1 S, 2 E, 3 M, 4 O
+``state``      3        cluster state after the snoop: 0 I, 1 S, 2 E, 3 M, 4 O,
+                        ignored for CompAck
 ``parity``     1        header parity
 =============  =======  ===========================================================
 
@@ -520,7 +521,8 @@ The following rules complete the table.
    table is the only other way a poisoned entry leaves the snoop filter.
 #. CleanShared, CleanInvalid and MakeInvalid snoop the requester as well when
    it is a holder, so a requester that owns the line dirty has its data
-   written to memory like any other owner.
+   written to memory like any other owner. A CleanShared of an SC line snoops
+   nobody, the requester included.
 #. A CleanShared, CleanInvalid or MakeInvalid whose line has a memory write
    outstanding holds its Comp until that write's BRESP, and a BRESP error
    turns the Comp into error 9.
@@ -541,9 +543,10 @@ The following rules complete the table.
    clusters is served as INV for a read, so the requester gets UC.
 #. Outside fencing, an OW line that loses its owner becomes SC of the
    remaining holders, or INV if none remain.
-#. Write data marked invalid from the recorded owner of a UQ line is dropped,
-   and the entry stays INV as the lookup wrote it, because the home cannot
-   tell whether the owner held the line clean.
+#. Write data marked invalid or clean from the recorded owner of a UQ line is
+   dropped without a memory write, and the entry stays INV as the lookup wrote
+   it. Clean data matches memory, and the home cannot tell whether an owner
+   that sends invalid data held the line clean.
 #. Software clears a lost line by writing its line number to ``LOST_CLEAR``,
    and from then on the line is served as INV. The write clears the line
    only if its table entry has been shown to software by a ``LOST_SELECT``
@@ -701,6 +704,8 @@ Fencing cluster F does the following:
   poisoned as below.
 - Every outstanding snoop to F completes as a miss with no data. A
   transaction that needed F's dirty data answers its requester with error 8.
+  A read that gets error 8 because its owner was fenced while the read
+  waited for the owner's answer makes no poison entry.
 - F's own transactions keep their tracker entries until every memory and
   snoop response they wait for has arrived. Their messages to F are dropped.
   When one ends, F alone is removed from its line's entry, the other holders
@@ -719,10 +724,13 @@ Fencing cluster F does the following:
   reached F, still waited in the home for a credit, or was dropped at the
   fence, and whether or not its CompAck had arrived, because the snoop
   filter already names F as the owner. A request of F that had not been
-  decided at the fence is discarded and poisons nothing, and a grant of SC
-  poisons nothing. After the CompAck the line is one that F owns, and the
-  transaction's own update and the fence walk both leave it poisoned, so the
-  outcome does not depend on which of them reaches the entry first.
+  decided at the fence is discarded and poisons nothing. A request is decided
+  by the lookup that lets it go ahead. One that waits behind a transaction of
+  its line, for a way or for its victim's back-invalidation is not yet
+  decided. A grant of SC poisons nothing. After the CompAck the line is one
+  that F owns, and the transaction's own update and the fence walk both leave
+  it poisoned, so the outcome does not depend on which of them reaches the
+  entry first.
 - F's presence bits are masked in every later lookup, and a line that F owned
   is treated as poisoned. This holds also where the snoop filter change that
   made F the owner, or that chose F's line as a victim, is applied after the
@@ -958,15 +966,34 @@ backpressure on every channel. An RRESP or BRESP other than OKAY is an error
 
 The syndrome log is a FIFO of 16 entries. Each entry is two 32-bit words. Word
 0 holds the source in bits 31:28, the error code in bits 27:24, the cluster in
-bits 23:20 and an identifier in bits 19:8 (the transaction ID for an ingress
-error, the tracker index for a transaction error or a memory error, the set
-for a set-full error, and for a fence the waits that timed out, as bits of
-word 0: bit 8 a snoop response, bit 9 write data, of a write-back or of a
-snoop, or CompAck, bit 10 a downstream credit, and bit 11 a UD grant sent
-after ``coh_req`` fell, section 10). Word 1 holds the line number. A fence
-caused by a wait other than a snoop is logged as a timeout entry followed by
-the fence entry, and a snoop timeout is logged by itself when it happens. A
-fence for a UD grant is logged by its fence entry alone.
+bits 23:20 and an identifier in bits 19:8. Word 1 holds the line number.
+
+The identifier is the transaction ID for an ingress error, an illegal request
+or a poison entry, the tracker index for a bad snoop response, bad write data
+or a memory error, and the set for a set-full error. A snoop timeout entry
+carries the snoop's tracker index. A fence entry carries the causes of the
+fence as the bits of word 0 given below, and the timeout entry logged before
+a fence carries the wait bits of its fence entry.
+
+===  ==========================================================================
+Bit  Cause of the fence
+===  ==========================================================================
+8    a snoop response timed out
+9    write data, of a write-back or of a snoop, or a CompAck timed out
+10   a downstream credit wait timed out
+11   a UD grant was sent after ``coh_req`` fell (section 10)
+===  ==========================================================================
+
+Word 1 of a timeout or fence entry holds the line of the wait that timed out,
+one of them when several time out in one cycle, and for bit 11 the granted
+line. A fence caused by a wait other than a snoop is logged as a timeout entry
+followed by the fence entry, and a snoop timeout is logged by itself when it
+happens. A fence for a UD grant is logged by its fence entry alone.
+
+The entry of a refused SRSP flit carries the error code of its ingress check
+(1, 2 or 6), or 0 when the snoop engine refuses it. Timeout and fence entries
+carry error 0. A bad CompAck entry carries error 7, the flit's tracker index
+and the line of that tracker entry, or 0 if the entry is free.
 
 A memory read error names the requester of the read. A memory write error
 names the cluster that sent the data written: the requester of a
@@ -1072,7 +1099,11 @@ header in word 1 instead.
 The figures below are the targets that the design is measured against.
 A ReadShared or ReadUnique that misses the snoop filter on an idle block has
 ``hn_axi_arvalid`` high in the fifth cycle after the cycle in which it was
-valid on REQ with a credit (target six). With six clusters sending a random
-read and write mix and a memory of 40 cycles latency, the data path moves at
-least 0.425 lines per cycle. A cluster that goes silent is fenced within
-4,096 cycles, and the other clusters' traffic completes.
+valid on REQ with a credit (target six). With six clusters sending random
+reads, stores and write-backs to a memory of 40 cycles latency, the data path
+moves at least 0.425 lines per cycle, counted as the lines that leave the data
+buffer to the clusters on DAT and to memory on W. Each cluster keeps up to 16
+requests outstanding and up to 64 lines cached, over 512 lines that the six
+clusters share, and writes back every dirty line that it evicts, so memory
+sees about two writes for every five lines read. A cluster that goes silent
+is fenced within 4,096 cycles, and the other clusters' traffic completes.

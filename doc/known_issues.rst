@@ -11,8 +11,8 @@ Congaree-HN Coherent Home Node: Known Issues
 
 Each row below is a failing test, a missed target or a weakness found by a
 test, a proof, a review or a reading of the design, with its reason. None
-of them is a known data corruption or hang. The tests named here are listed
-in ``dv/tests/known_fail.list``, so CI reports them without failing.
+of them is a known data corruption or hang. A test named here that fails is
+listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
 
 .. list-table::
    :header-rows: 1
@@ -77,6 +77,15 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        176 ps later than the 250 ps that the SDC gives. One SDC value cannot
        follow the corner. An input delay taken from a clock pin of the tree
        (``set_input_delay -reference_pin``) could, and was not tried.
+   * - Throughput with every line read written back
+     - The throughput target is met with about two memory writes for every
+       five lines read (section 14). When every line read is written back,
+       the memory port's outstanding-write table (8 entries, each kept
+       until its BRESP, section 12) allows about 8 writes per round trip of
+       a write, and holds the data path near 0.35 lines per cycle at a
+       40-cycle memory, under the target of 0.425. This figure is derived
+       from the table size and the memory round trip and has not been
+       measured.
    * - Seed sweep
      - ``make regress`` (seeds 1 to 10 of every line of
        ``dv/tests/regress.list``) was run on the present RTL in both
@@ -133,19 +142,34 @@ in ``dv/tests/known_fail.list``, so CI reports them without failing.
        counted therefore add up exactly to the entries made for every other
        kind only. Counting these drops needs a drop output of the tracker,
        which this change did not add.
+   * - Ingress log entries lost with the log not full
+     - An ingress entry is lost at its slot when the previous entry of its
+       cluster and channel still waits there, even with the log far from
+       full (section 13.1). This is short of the requirement that a bad
+       request gets an error response and a syndrome log entry. The loss is
+       counted in ``CNT_SYND_DROPS`` and marked by bit 11 of the next entry
+       of the slot, and an entry made at least 15 x N_CLUSTERS cycles after
+       the previous one of its slot is never lost there. A rule that kept
+       every entry was built and left out for timing.
+       ``fault_recoverable`` at the max build, seed 6, shows the loss. There
+       beat 1 of a refused write lost its entry with the log nearly empty,
+       which failed the run under the old rule of section 13.1. The reference
+       model now checks the log to the present rule, and the run passes in
+       both simulators (Verilator in ``make regress``, four-state in
+       ``make test-top``), as does ``log_refusals``, which refuses flits of
+       several clusters and channels in the same cycles with the log nearly
+       empty.
    * - Specification and RTL apart on log contents
-     - A reading of the RTL against sections 9.3 and 13.1 found four places
+     - A reading of the RTL against sections 9.3 and 13.1 found three places
        where they differ and no test tells them apart. A cluster short of
        SNP credits past the limit raises the snoop timeout (fence cause bit
        8, with the snoop engine's own timeout entry), where section 9.3
-       names a downstream credit wait and section 13.1 gives it bit 10. A
-       poison entry (source 8) carries the transaction ID, where section
-       13.1 gives the tracker index. Word 1 of a fence entry and of the
-       fence unit's timeout entry is 0, where section 13.1 gives the line,
-       and the identifier of a timeout entry is not specified. A scrub probe
-       also waits for a free scrub slot and a free internal tracker entry,
-       beside the three conditions of the register section. The RTL was not
-       changed while the seed sweep ran on it.
+       names a downstream credit wait and section 13.1 gives it bit 10.
+       Word 1 of a fence entry and of the fence unit's timeout entry is 0,
+       where section 13.1 gives the line. A scrub probe also waits for a
+       free scrub slot and a free internal tracker entry, beside the three
+       conditions of the register section. The RTL was not changed while
+       the seed sweep ran on it.
    * - Protocol model finding without a top-level test
      - Finding 9 of the protocol models (``model_owner_upgrade_fenced``)
        has no top-level test, and
@@ -193,17 +217,6 @@ named.
 
    * - Item
      - Closed by
-   * - Ingress log entries lost with the log not full
-     - Section 13.1 now loses an ingress entry only at its slot, when the
-       slot still holds the previous entry of its cluster and channel, never
-       after a gap of 15 x N_CLUSTERS cycles, and counts every lost entry in
-       ``CNT_SYND_DROPS``. The reference model checks the log exactly to
-       that rule, and ``log_refusals`` refuses flits of several clusters and
-       channels in the same cycles with the log nearly empty.
-       ``fault_recoverable`` at the max build, seed 6, which lost an entry
-       with the log far from full under the old rule, passes in both
-       simulators (Verilator in ``make regress``, four-state in
-       ``make test-top``).
    * - Snoop syndrome slot cleared by a second event
      - An event that finds its syndrome slot of the snoop engine full is now
        dropped and counted, and the waiting entry is kept. The bound checker

@@ -44,8 +44,10 @@ system cache slice, a block of its own that sits below the home nodes
 - ReadShared, ReadUnique, Upgrade, WriteBackFull, Evict, CleanShared,
   CleanInvalid and MakeInvalid, with cache-to-cache forwarding and owner
   hand-off into O.
-- Ingress checks of parity, opcode, address, duplicate IDs and credits, each
-  answered with an error response and a syndrome log entry.
+- Ingress checks of parity, opcode, address, duplicate IDs and credits. A
+  refused request sent with a credit gets an error response. Its syndrome
+  log entry is lost, and counted, when the previous entry of its cluster
+  and channel still waits at the ingress (`doc/known_issues.rst`).
 - A tracker of 64 entries with an address-hazard CAM, per-line ordering, a
   replay queue, a two-cycle retirement and an admission register that picks
   the next cluster's request a cycle ahead.
@@ -132,7 +134,7 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Miss latency, REQ to `arvalid` | 6 cycles | 5 cycles | `make measure` (`miss_latency`) |
-| Data path throughput, six clusters, 40-cycle memory | 0.425 lines per cycle | 0.582 lines per cycle | `make measure` (`throughput`) |
+| Data path throughput, six clusters, 40-cycle memory, about two memory writes for every five reads (interface section 14) | 0.425 lines per cycle | 0.582 lines per cycle | `make measure` (`throughput`) |
 | Stale presence bits, 2,048-line caches, 30% silent drops, probe every 16 cycles | under 10% | 8.50% | `make measure` (`stale_bits`) |
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
 | Healthy snoop wait beside a cluster short of SNP credits, idle block | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
