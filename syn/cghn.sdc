@@ -14,17 +14,47 @@ set clk_setup_uncertainty    50
 set clk_hold_uncertainty     10
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
-set_clock_uncertainty -hold  $clk_hold_uncertainty  [get_clocks clk]
+
+# ----------------------------------------------------------------------------
+# Neighbours' clock
+# ----------------------------------------------------------------------------
+
+# The neighbouring blocks clock every port from registers of clk behind a
+# clock tree like this one, so their clock is taken to reach their registers
+# when this block's clock reaches its own, at each corner and on both edges
+# of a check. Port delays therefore count from a clock at the registers, and
+# the same latency is charged or credited on both sides of every port path.
+#
+# Until a clock tree exists the neighbours' clock is the virtual clock
+# clk_io, which synthesis times from the edge at this block's registers and
+# static timing with clk ideal times from the same edge. The layout names a
+# register clock pin of this tree in CGHN_PORT_CLOCK_PIN, and the delays are
+# then referenced to that pin, so that the neighbours' latency is the tree's
+# own at every corner once the tree is built.
+if {[info exists ::env(CGHN_PORT_CLOCK_PIN)]} {
+  set port_pins [get_pins $::env(CGHN_PORT_CLOCK_PIN)]
+  if {[llength $port_pins] != 1} {
+    error "CGHN_PORT_CLOCK_PIN names [llength $port_pins] pins, not one"
+  }
+  set port_clock        clk
+  set port_reference    [list -reference_pin $port_pins]
+} else {
+  create_clock -name clk_io -period $clk_period
+  set port_clock        clk_io
+  set port_reference    [list]
+}
+
+set clocks [get_clocks [lsort -unique [list clk $port_clock]]]
+set_clock_uncertainty -setup $clk_setup_uncertainty $clocks
+set_clock_uncertainty -hold  $clk_hold_uncertainty  $clocks
 
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 
-# Neighbouring blocks launch and capture every port on registers of clk.
-# The late bound leaves them a fifth of the period. The early bound on inputs
-# is their clock-to-output time, and that on outputs is the hold time of the
-# capturing register.
+# The late bounds leave the neighbours a fifth of the period on each side.
+# The early bound on inputs is their clock-to-output time, and that on
+# outputs is the hold time of their capturing register (20 ps).
 set input_delay_max   600
 set input_delay_min    50
 set output_delay_max  600
@@ -32,19 +62,12 @@ set output_delay_min  -20
 set port_load           4
 set port_driver       BUFx2_ASAP7_75t_R
 
-# The neighbours launch through a clock tree like this one, so their early
-# inputs come no sooner than its early latency at the fast corner (262 ps
-# after clock tree synthesis), rounded down. Without it, hold repair pads
-# every input path by the whole tree.
-set neighbour_latency_min 250
-
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min [expr {$input_delay_min + $neighbour_latency_min}] \
-                 -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay  -max $input_delay_max  -clock $port_clock {*}$port_reference $data_inputs
+set_input_delay  -min $input_delay_min  -clock $port_clock {*}$port_reference $data_inputs
+set_output_delay -max $output_delay_max -clock $port_clock {*}$port_reference [all_outputs]
+set_output_delay -min $output_delay_min -clock $port_clock {*}$port_reference [all_outputs]
 
 set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
 set_load $port_load [all_outputs]

@@ -17,6 +17,12 @@ export VERILOG_FILES       = $(CGHN_NETLIST)
 export SYNTH_NETLIST_FILES = $(CGHN_NETLIST)
 export SDC_FILE            = $(CGHN_SYN)/cghn.sdc
 
+# Port delays count from the clock at this pin once the tree exists
+# (cghn.sdc). The release register of the reset synchronizer stands for the
+# neighbours' registers because it sits behind no clock gate and keeps its
+# name in every netlist of the layout.
+export CGHN_PORT_CLOCK_PIN = u_rst_sync/sync_release_q*/CLK
+
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
