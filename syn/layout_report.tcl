@@ -131,5 +131,36 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# ----------------------------------------------------------------------------
+# Port paths at each corner
+# ----------------------------------------------------------------------------
+
+# The neighbours' clock is the clock at the pin that the constraints reference
+# their port delays to. Its latency is given, not judged.
+set data_inputs [all_inputs -no_clocks]
+foreach corner $::env(CORNERS) {
+  with_output_to_variable text {
+    report_arrival -scene $corner [get_pins $::env(CGHN_PORT_CLOCK_PIN)]
+  }
+  if {[regexp {\^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late]} {
+    puts $summary [format "%-22s %12s" "port clock $corner" "$early:$late ps"]
+  } else {
+    record "port clock $corner" missing 0
+  }
+  foreach {name kind ends} [list \
+      "input setup"  max [list -from $data_inputs] \
+      "input hold"   min [list -from $data_inputs] \
+      "output setup" max [list -to [all_outputs]] \
+      "output hold"  min [list -to [all_outputs]]] {
+    set path [find_timing_paths -path_delay $kind -corner $corner {*}$ends]
+    if {$path eq ""} {
+      record "$name $corner" missing 0
+    } else {
+      set slack [format %.1f [get_property $path slack]]
+      record "$name $corner" "$slack ps" [expr {$slack >= 0}]
+    }
+  }
+}
+
 puts $summary [expr {$failed ? "layout: FAILED" : "layout: met"}]
 close $summary
