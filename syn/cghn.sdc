@@ -20,17 +20,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # ----------------------------------------------------------------------------
 
 # The neighbouring blocks clock every port from registers of clk behind a
-# clock tree like this one, so their clock is taken to reach their registers
-# when this block's clock reaches its own, at each corner and on both edges
-# of a check. Port delays therefore count from a clock at the registers, and
-# the same latency is charged or credited on both sides of every port path.
+# clock tree like this one. Their clock is therefore taken to reach their
+# registers when clk reaches this block's, at each corner, and port delays
+# count from that time, so the tree's latency cancels on every port path.
 #
-# Until a clock tree exists the neighbours' clock is the virtual clock
-# clk_io, which synthesis times from the edge at this block's registers and
-# static timing with clk ideal times from the same edge. The layout names a
-# register clock pin of this tree in CGHN_PORT_CLOCK_PIN, and the delays are
-# then referenced to that pin, so that the neighbours' latency is the tree's
-# own at every corner once the tree is built.
+# The layout names a register clock pin of this tree in CGHN_PORT_CLOCK_PIN
+# and the delays are referenced to it, which follows the tree at each corner
+# and is the ideal edge before the tree is built. Synthesis has no tree to
+# reference and takes the virtual clock clk_io, whose delays it counts from
+# the edge at the registers.
 if {[info exists ::env(CGHN_PORT_CLOCK_PIN)]} {
   set port_pins [get_pins $::env(CGHN_PORT_CLOCK_PIN)]
   if {[llength $port_pins] != 1} {

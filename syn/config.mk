@@ -17,10 +17,10 @@ export VERILOG_FILES       = $(CGHN_NETLIST)
 export SYNTH_NETLIST_FILES = $(CGHN_NETLIST)
 export SDC_FILE            = $(CGHN_SYN)/cghn.sdc
 
-# Port delays count from the clock at this pin once the tree exists
-# (cghn.sdc). The release register of the reset synchronizer stands for the
-# neighbours' registers because it sits behind no clock gate and keeps its
-# name in every netlist of the layout.
+# Port delays count from the clock at this pin (cghn.sdc). The release
+# register of the reset synchronizer stands for the neighbours' registers,
+# because it is a single leaf of the tree with a fixed name in the layout
+# netlist.
 export CGHN_PORT_CLOCK_PIN = u_rst_sync/sync_release_q*/CLK
 
 # ----------------------------------------------------------------------------

@@ -136,7 +136,8 @@ foreach corner $::env(CORNERS) {
 # ----------------------------------------------------------------------------
 
 # The neighbours' clock is the clock at the pin that the constraints reference
-# their port delays to. Its latency is given, not judged.
+# their port delays to. Its latency is given, not judged. The search returns
+# the worst path of each path group, so the least slack of them is taken.
 set data_inputs [all_inputs -no_clocks]
 foreach corner $::env(CORNERS) {
   with_output_to_variable text {
@@ -152,12 +153,18 @@ foreach corner $::env(CORNERS) {
       "input hold"   min [list -from $data_inputs] \
       "output setup" max [list -to [all_outputs]] \
       "output hold"  min [list -to [all_outputs]]] {
-    set path [find_timing_paths -path_delay $kind -corner $corner {*}$ends]
-    if {$path eq ""} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $kind -corner $corner {*}$ends] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
       record "$name $corner" missing 0
     } else {
-      set slack [format %.1f [get_property $path slack]]
-      record "$name $corner" "$slack ps" [expr {$slack >= 0}]
+      set worst [format %.2f $worst]
+      record "$name $corner" "$worst ps" [expr {$worst >= 0}]
     }
   }
 }
