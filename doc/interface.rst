@@ -118,6 +118,34 @@ Port                    Dir   Type                    Description
 ``hn_soc_irq``          out   logic                   interrupt, active high, level
 ======================  ====  ======================  =====================================
 
+4.1 Port timing
+---------------
+
+Every port but ``clk`` is launched and captured by registers of ``clk`` in
+the neighbouring blocks. Their clock is taken to reach those registers when
+``clk`` reaches the registers of this block, at each corner, so the delays
+below count from the edge of ``clk`` at the registers and the latency of the
+clock trees cancels. Port paths carry the clock uncertainty of the block
+(50 ps for setup, 10 ps for hold). The budgets of each port group are given
+in the table below, for a period of 3.0 ns at both the slow and the fast
+corner.
+
+========================================  ==========  ===========  ===========  ===========  ========================
+Port group                                Input late  Input early  Output late  Output hold  Neighbours' latency
+========================================  ==========  ===========  ===========  ===========  ========================
+Cluster ports (``cl_hn_*``, ``hn_cl_*``)  600 ps      50 ps        600 ps       20 ps        this block's, per corner
+AXI4 (``axi_hn_*``, ``hn_axi_*``)         600 ps      50 ps        600 ps       20 ps        this block's, per corner
+APB (``apb_hn_p*``, ``hn_apb_p*``)        600 ps      50 ps        600 ps       20 ps        this block's, per corner
+``soc_hn_instance``, ``hn_soc_irq``       600 ps      50 ps        600 ps       20 ps        this block's, per corner
+``rst_n``, release                        600 ps      50 ps        \-           \-           this block's, per corner
+========================================  ==========  ===========  ===========  ===========  ========================
+
+An input is valid from its late delay after the edge until its early delay
+after the next edge. An output must be valid its late delay before the next
+edge and must hold for the hold time after it. The neighbours' latency is
+taken in the layout at the clock pin of the reset synchronizer's release
+register.
+
 5 Cluster channels
 ==================
 
