@@ -131,5 +131,43 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# ----------------------------------------------------------------------------
+# Port paths at each corner
+# ----------------------------------------------------------------------------
+
+# The neighbours' clock is the clock at the pin that the constraints reference
+# their port delays to. Its latency is given, not judged. The search returns
+# the worst path of each path group, so the least slack of them is taken.
+set data_inputs [all_inputs -no_clocks]
+foreach corner $::env(CORNERS) {
+  with_output_to_variable text {
+    report_arrival -scene $corner [get_pins $::env(CGHN_PORT_CLOCK_PIN)]
+  }
+  if {[regexp {\^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late]} {
+    puts $summary [format "%-22s %12s" "port clock $corner" "$early:$late ps"]
+  } else {
+    record "port clock $corner" missing 0
+  }
+  foreach {name kind ends} [list \
+      "input setup"  max [list -from $data_inputs] \
+      "input hold"   min [list -from $data_inputs] \
+      "output setup" max [list -to [all_outputs]] \
+      "output hold"  min [list -to [all_outputs]]] {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $kind -corner $corner {*}$ends] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      record "$name $corner" missing 0
+    } else {
+      set worst [format %.2f $worst]
+      record "$name $corner" "$worst ps" [expr {$worst >= 0}]
+    }
+  }
+}
+
 puts $summary [expr {$failed ? "layout: FAILED" : "layout: met"}]
 close $summary
