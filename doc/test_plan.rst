@@ -766,9 +766,10 @@ entry with its transaction ID and line, no ingress entry marks a dropped
 error response, and every fence walk ends within 16 cycles a set of its
 start. A fenced cluster's unique grant that was seen at its port, or its
 ReadUnique or Upgrade whose memory read or snoop was seen with no other
-request on the line, must leave the line poisoned. For its other requests
-the ports do not show whether the home had decided them, so either outcome
-passes.
+request on the line, must leave the line poisoned. A request that the ports
+show undecided at the fence must be discarded and poison nothing (section
+3.8). For its other requests the ports do not show whether the home had
+decided them, so either outcome passes.
 
 ===============================  ===========================================================  ==============
 Test                             Stimulus and check                                           Section
@@ -802,6 +803,50 @@ after the requester of one was fenced, and no such snoop was seen, the snoop
 may still have been waiting for a SNP credit, so either outcome passes. The
 data of a line whose MakeInvalid lost its Comp to a fence is not checked
 until the line is written again.
+
+3.8 Undecided requests of a fenced cluster
+------------------------------------------
+
+A request of a fenced cluster that had not been decided at the fence is
+discarded and leaves its line as it was. The reference model takes a
+request as undecided when the ports show one of three waits at the fence
+and no memory read or unique grant of it was seen. It waits behind a
+transaction of its line from another cluster that was sent 16 cycles
+earlier, or whose memory read came before it, and has not been answered. It
+needs a way of a set whose every way an older read holds, with that read's
+memory read seen and its answer not yet sent. Or it is the only request of
+its set, and a SnpCleanInvalid of another line of the set with no request
+on it reached a holder after it and is still unanswered. The tests below
+run at a timeout of 128 cycles unless stated, with H healthy and F the
+cluster fenced.
+
+===========================  ===============================================================  ========
+Test                         Stimulus and check                                               Section
+===========================  ===============================================================  ========
+``undecided_make_invalid``   H and F share line L and H drops it silently. H sends a          9.4, 11
+                             ReadUnique of L whose SnpInvalid to F cannot complete, and F a
+                             MakeInvalid of L 10 cycles later, which waits behind it. F is
+                             fenced, in six rounds, for its SNP credit wait, a CompAck, a
+                             DAT credit, an RSP credit, the write data of a granted
+                             write-back, and a snoop of another line. H gets UC and keeps L
+                             in M, no snoop of L reaches H, and L's data comes back from
+                             memory after H's write-back.
+``undecided_read_unique``    the same rounds with a ReadUnique of F in place of the           9.4, 11
+                             MakeInvalid: L is not poisoned
+``undecided_clean_invalid``  the same rounds with a CleanInvalid of F                         9.4, 11
+``undecided_way``            smallest build, timeout 256. F takes a CompData and sends no     8.3, 9.4
+                             CompAck. H reads one line per way of set S, with memory
+                             answering after 2,000 cycles, and F sends a ReadUnique of L in
+                             S, which waits for a way. After the fence no line of H is
+                             back-invalidated, H keeps every line E, and its ReadShared of
+                             L gets memory's data UC.
+``undecided_victim``         timeout 256. H holds every way of S unique and answers snoops    8.4, 9.4
+                             200 cycles late. F sends a ReadUnique of a new line of S
+                             120 cycles after it took a CompData whose CompAck it keeps
+                             back, and is fenced while its victim's SnpCleanInvalid waits
+                             for H. H's ReadShared of L then gets memory's data UC and no
+                             error 8.
+===========================  ===============================================================  ========
 
 4 Cover points
 ==============

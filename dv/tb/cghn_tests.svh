@@ -1633,6 +1633,7 @@
   `include "cghn_tests_rejoin.svh"
   `include "cghn_tests_rules.svh"
   `include "cghn_tests_synd.svh"
+  `include "cghn_tests_undecided.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1737,6 +1738,11 @@
       "leave_read_unique_dirty",
       "fence_readshared_owner_o",
       "fence_sharer_write_back":       test_rules(name);
+      "undecided_make_invalid":        test_undecided_queued(REQ_MAKE_INVALID);
+      "undecided_read_unique":         test_undecided_queued(REQ_READ_UNIQUE);
+      "undecided_clean_invalid":       test_undecided_queued(REQ_CLEAN_INVALID);
+      "undecided_way":                 test_undecided_way();
+      "undecided_victim":              test_undecided_victim();
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
