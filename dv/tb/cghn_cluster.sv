@@ -95,6 +95,10 @@ package cghn_cluster_pkg;
   // Cycles before a fence in which a sent flit may still be discarded
   localparam int FENCE_DISCARD = 32;
 
+  // Cycles by which a request must lead another one to be ahead of it at the
+  // home whatever the ingress order
+  localparam int ORDER_MARGIN = 16;
+
   class cghn_cluster;
 
     int id;
@@ -1508,7 +1512,70 @@ package cghn_cluster_pkg;
       clear_link();
     endfunction
 
+    // A request of this cluster that the ports show was not yet decided at
+    // the fence: it waits behind an older live transaction of its line, for
+    // a way of a set whose every way an older live read holds, or for a
+    // back-invalidation in its set that a holder has not yet answered. A
+    // request whose memory read or unique grant was seen is left out. Any
+    // other request may have been decided or not.
+    function bit undecided_at_fence(cghn_txn txn);
+      bit     ways_live[line_key_t];
+      bit     alone;
+      bit     victim_wait;
+      int     set;
+      if (!txn.holds_line || txn.sent == 0 || txn.home_done || txn.unique_at_port) return 1'b0;
+      if (rm.ar_between(txn.line, txn.sent, cycle + 1)) return 1'b0;
+      set = rm.set_of(txn.line);
+      alone = 1'b1;
+      foreach (clusters[c]) begin
+        foreach (clusters[c].txns[i]) begin
+          cghn_txn other;
+          other = clusters[c].txns[i];
+          if (other == txn || !other.holds_line || other.sent == 0 || other.home_done) continue;
+          if (rm.set_of(other.line) != set) continue;
+          alone = 1'b0;
+          if (other.line == txn.line && c != id &&
+              (other.sent + ORDER_MARGIN <= txn.sent ||
+               rm.ar_between(other.line, other.sent, txn.sent))) begin
+            return 1'b1;
+          end
+          if (other.sent + ORDER_MARGIN > txn.sent) continue;
+          if (other.line != txn.line &&
+              other.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE} &&
+              rm.ar_between(other.line, other.sent, txn.sent)) begin
+            ways_live[other.line] = 1'b1;
+          end
+        end
+      end
+      if (txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE} && rm.presence_of(txn.line) == '0 &&
+          !rm.presence_doubt.exists(txn.line) && !rm.poison_possible(txn.line) &&
+          ways_live.size() >= SF_WAYS) begin
+        return 1'b1;
+      end
+
+      // The only request of its set, and a SnpCleanInvalid of another line of
+      // the set with no request on it, sent after it and still unanswered
+      victim_wait = 1'b0;
+      if (alone) begin
+        foreach (clusters[c]) begin
+          if (c == id) continue;
+          foreach (clusters[c].snoops[i]) begin
+            line_key_t victim;
+            victim = line_of(clusters[c].snoops[i].flit.addr);
+            if (clusters[c].snoops[i].flit.op == SNP_CLEAN_INVALID && victim != txn.line &&
+                rm.set_of(victim) == set && clusters[c].snoops[i].received > txn.sent &&
+                (!rm.pending.exists(victim) || rm.pending[victim] == 0)) begin
+              victim_wait = 1'b1;
+            end
+          end
+        end
+      end
+      return victim_wait;
+    endfunction
+
     function void fenced();
+      bit undecided[int];
+      foreach (txns[i]) undecided[i] = undecided_at_fence(txns[i]);
       rm.cluster_fenced(id);
       foreach (withheld[line]) rm.withheld_lost(line, withheld[line]);
 
@@ -1525,10 +1592,16 @@ package cghn_cluster_pkg;
 
       // A unique grant poisons its line once decided, delivered or not. A
       // grant seen at the port was decided, and so was a ReadUnique or
-      // Upgrade whose memory read or snoop was seen. Otherwise whether the
+      // Upgrade whose memory read or snoop was seen. A request shown to be
+      // undecided is discarded and poisons nothing. Otherwise whether the
       // home had decided a request sent earlier is not seen at the ports,
       // and a request never sent has no grant.
       foreach (txns[i]) begin
+        if (undecided[i]) begin
+          trace(txns[i].line, $sformatf("cluster %0d fenced, op %0d undecided", id, txns[i].op));
+          if (txns[i].op == REQ_MAKE_INVALID) rm.mi_ended(id, txns[i].line);
+          continue;
+        end
         if (txns[i].holds_line && txns[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
           if (txns[i].unique_at_port ||
               (txns[i].sent != 0 && txns[i].op != REQ_READ_SHARED &&
@@ -1546,7 +1619,7 @@ package cghn_cluster_pkg;
       // none.
       foreach (txns[i]) begin
         if (txns[i].holds_line && txns[i].op == REQ_MAKE_INVALID && !txns[i].home_done &&
-            txns[i].sent != 0) begin
+            txns[i].sent != 0 && !undecided[i]) begin
           rm.fenced_make_invalid(id, txns[i].line);
         end
       end
@@ -1557,7 +1630,7 @@ package cghn_cluster_pkg;
       rm.relax_synd(id, cycle - FENCE_DISCARD);
       foreach (txns[i]) if (txns[i].synd_tag >= 0) rm.relax_tag(txns[i].synd_tag);
       foreach (txns[i]) begin
-        if (txns[i].holds_line) begin
+        if (txns[i].holds_line && !undecided[i]) begin
           void'(rm.expect_synd((1 << SYN_ILLEGAL) | (1 << SYN_POISON), -1, id, -1, 0,
                                longint'(txns[i].line), 1'b0, "request of a fenced cluster"));
           void'(rm.expect_synd(1 << SYN_SET_FULL, -1, id, int'(txns[i].line) % SF_SETS, 'hfff, -1,

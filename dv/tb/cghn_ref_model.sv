@@ -671,6 +671,15 @@ package cghn_ref_pkg;
       while (ar_cycles[line].size() > 16) void'(ar_cycles[line].pop_front());
     endfunction
 
+    // A memory read of the line was seen from cycle first up to before last
+    function bit ar_between(line_key_t line, longint first, longint last);
+      if (!ar_cycles.exists(line)) return 1'b0;
+      foreach (ar_cycles[line][i]) begin
+        if (ar_cycles[line][i] >= first && ar_cycles[line][i] < last) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // ========================================================================
     // Presence bits
     // ========================================================================
