@@ -174,7 +174,7 @@
     undecided_watch = -1;
 
     // H's data reaches memory and comes back
-    do_request(healthy, REQ_WRITE_BACK, line, END_COMP);
+    do_request(healthy, REQ_WRITE_BACK, line, END_GRANT);
     do_request(healthy, REQ_READ_SHARED, line, END_DATA, GRANT_UC);
     if (cause inside {UNDECIDED_WRITE_DATA, UNDECIDED_SNOOP}) begin
       do_request(healthy, REQ_MAKE_INVALID, other, END_COMP);
