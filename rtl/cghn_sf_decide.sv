@@ -314,10 +314,13 @@ module cghn_sf_decide
   logic        park_internal;
   cl_vec_t     park_quota;
   cl_vec_t     victim_park_quota;
+  logic        requester_fenced;
 
   // A set with no victim and no movable way is full only when nothing in it
   // is pinned, because a pinned way frees up at its retirement.
   assign lookup_full = victim_set_full && (decide_pinned_d & way_poisoned) == '0;
+
+  assign requester_fenced = cl_bit(fen_all_fenced, decide_op_d.cluster);
 
   // Holders whose share of internal entries holds back a victim
   assign victim_park_quota = (decide_int_offer_d && !internal_ok) ?
@@ -327,7 +330,10 @@ module cghn_sf_decide
   // and the request parks until that retires. A lookup parked for want of
   // an internal entry is woken by any internal retirement, and one parked
   // only for the internal-entry share of the victim's holders by the
-  // retirement of an internal entry that waited on one of them.
+  // retirement of an internal entry that waited on one of them. A request
+  // whose cluster is fenced before this lookup is not decided at all. It
+  // ends as DEC_DONE and leaves the set, the victim order and the lost-line
+  // table as they were.
   always_comb begin
     lookup_result  = DEC_GO;
     lookup_err     = ERR_NONE;
@@ -336,7 +342,9 @@ module cghn_sf_decide
     lookup_move    = 1'b0;
     park_internal  = 1'b0;
     park_quota     = '0;
-    if (decide_claimed_d) begin
+    if (requester_fenced) begin
+      lookup_result = DEC_DONE;
+    end else if (decide_claimed_d) begin
       lookup_result = DEC_RETRY;
     end else if (table_poison) begin
       lookup_result = DEC_ERROR;

@@ -559,6 +559,18 @@ module cghn_trk_entry
         DEC_RETRY: begin
           entry_d.phase = PH_RETRY;
         end
+        // The requester was fenced before the lookup decided the request, so
+        // it is discarded. Its response, flush and update count as done, and
+        // the entry retires with none of them.
+        DEC_DONE: begin
+          entry_d.phase        = PH_RUN;
+          entry_d.rsp_issued   = 1'b1;
+          entry_d.rsp_sent     = 1'b1;
+          entry_d.flush_issued = 1'b1;
+          entry_d.flush_done   = 1'b1;
+          entry_d.upd_issued   = 1'b1;
+          entry_d.upd_done     = 1'b1;
+        end
         default: begin
           entry_d.phase         = park_seen ? PH_WAKE : PH_PARK;
           entry_d.park_internal = sf_trk_dec.park_internal;

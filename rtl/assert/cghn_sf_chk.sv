@@ -214,6 +214,12 @@ module cghn_sf_chk
       dec_valid_d && dec_d.mem_read |-> sf_mem_rd_valid)
   else $error("cghn_sf: decision reports a memory read that was not sent");
 
+  // A lookup of a fenced cluster's request decides nothing and sends nothing
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_d && fen_all_fenced[op_d.cluster] |-> dec_d.result == DEC_DONE && !spawn_d &&
+      !sf_mem_rd_valid && !lost_insert_d)
+  else $error("cghn_sf: lookup of a fenced requester went ahead");
+
   // A refused lookup changes nothing
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_d && dec_d.result != DEC_GO |-> lookup_changes_nothing_d)
