@@ -780,6 +780,7 @@ module tb_cghn_sf;
     sf_entry_t  entry;
     sf_entry_t  changed;
     sf_update_t change;
+    logic       owner_fenced;
     entry = set[op.way];
     change = op.update;
     changed = entry;
@@ -787,11 +788,15 @@ module tb_cghn_sf;
     if (change.set_state) changed.state = change.state;
     if (change.set_owner) changed.owner = change.owner;
     if (change.add) changed.presence = changed.presence | bit_of(change.add_cluster);
+    // A line owned by a fenced cluster stays poisoned even where the change
+    // that made that cluster the owner arrives after the fence.
+    owner_fenced = (changed.state == SF_UQ || changed.state == SF_OW) &&
+        fen_all_fenced[changed.owner] && !change.clear[changed.owner];
     if (change.poison) begin
       changed.state    = (changed.state == SF_OW) ? SF_OW : SF_UQ;
       changed.presence = changed.presence & ~bit_of(changed.owner);
     end else begin
-      changed = normalized(changed, poisoned_of(entry) && !change.set_state);
+      changed = normalized(changed, (poisoned_of(entry) && !change.set_state) || owner_fenced);
     end
     set[op.way]              = changed;
     touched_bits             = touched(touched_bits, op.way);
