@@ -663,7 +663,11 @@ module tb_cghn_sf;
     result.dec_valid = 1'b1;
     way              = hit_way;
 
-    if (claimed) begin
+    // A request of a fenced cluster is discarded at its lookup.
+    if (fen_all_fenced[requester]) begin
+      dec.result = DEC_DONE;
+      dec.err    = ERR_NONE;
+    end else if (claimed) begin
       dec.result = DEC_RETRY;
       dec.err    = ERR_NONE;
     end else if (dec.result == DEC_GO && allocate) begin
@@ -1609,6 +1613,36 @@ module tb_cghn_sf;
     idle(3);
   endtask
 
+  // Lookups of a fenced cluster's requests: a hit, a miss in a set of owned
+  // lines and a write-back are all discarded and change nothing.
+  task automatic directed_fenced_requester();
+    set_t set;
+    cl_t  fenced_cluster;
+    cl_t  healthy;
+    set            = set_t'(SF_SETS / 4 + 11);
+    fenced_cluster = cl_t'(N_CLUSTERS - 1);
+    healthy        = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      lookup(set, tag_t'(700 + w), healthy, REQ_READ_UNIQUE, '0, 1'b1, DEC_GO, ERR_NONE);
+    end
+    lookup(set, tag_t'(700), fenced_cluster, REQ_READ_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    idle(3);
+    fenced_next = bit_of(fenced_cluster);
+    lookup(set, tag_t'(701), fenced_cluster, REQ_MAKE_INVALID, '0, 1'b1, DEC_DONE, ERR_NONE);
+    lookup(set, tag_t'(700), fenced_cluster, REQ_READ_UNIQUE, '0, 1'b1, DEC_DONE, ERR_NONE);
+    lookup(set, tag_t'(720), fenced_cluster, REQ_READ_UNIQUE, '0, 1'b1, DEC_DONE, ERR_NONE);
+    lookup(set, tag_t'(721), fenced_cluster, REQ_CLEAN_INVALID, '0, 1'b1, DEC_DONE, ERR_NONE);
+    lookup(set, tag_t'(702), fenced_cluster, REQ_WRITE_BACK, '0, 1'b1, DEC_DONE, ERR_NONE);
+    // The healthy cluster still owns its lines, and its own miss goes ahead.
+    lookup(set, tag_t'(701), healthy, REQ_CLEAN_SHARED, '0, 1'b1, DEC_GO, ERR_NONE);
+    lookup(set, tag_t'(722), healthy, REQ_READ_SHARED, '0, 1'b1, DEC_PARK, ERR_NONE);
+    idle(3);
+    walk(set, bit_of(fenced_cluster), 1'b1);
+    idle(3);
+    fenced_next = '0;
+    idle(3);
+  endtask
+
   task automatic directed_bypass_and_victims();
     set_t set;
     set = set_pool[0];
@@ -1951,6 +1985,7 @@ module tb_cghn_sf;
     directed_owned_lines();
     directed_table_sweep();
     directed_victim_order();
+    directed_fenced_requester();
 
     tracking = 1'b1;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
@@ -1981,7 +2016,7 @@ module tb_cghn_sf;
       missing = 1'b1;
     end
     for (int r = 0; r < 5; r++)
-    if (result_count[r] == 0 && r != DEC_DONE) begin
+    if (result_count[r] == 0) begin
       $display("tb_cghn_sf: lookup result %0d not reached", r);
       missing = 1'b1;
     end
@@ -2007,8 +2042,9 @@ module tb_cghn_sf;
 
     $display("tb_cghn_sf: %0d ops, %0d back-invalidations, %0d scrubs, %0d deferred", issued,
              backinv_count, scrub_count, deferred_count);
-    $display("tb_cghn_sf: results go %0d error %0d park %0d retry %0d", result_count[DEC_GO],
-             result_count[DEC_ERROR], result_count[DEC_PARK], result_count[DEC_RETRY]);
+    $display("tb_cghn_sf: results go %0d error %0d park %0d retry %0d discarded %0d",
+             result_count[DEC_GO], result_count[DEC_ERROR], result_count[DEC_PARK],
+             result_count[DEC_RETRY], result_count[DEC_DONE]);
     $display("tb_cghn_sf: lost-line moves %0d by lookups, %0d by probes, %0d hits",
              lookup_move_count, probe_move_count, lost_hit_count);
     $display("tb_cghn_sf: victim tiers %0d %0d %0d %0d %0d %0d none %0d, %0d directed victims",

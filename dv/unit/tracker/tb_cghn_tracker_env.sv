@@ -227,6 +227,18 @@ module tb_cghn_tracker_env
     model_owner[line]    = owner;
   endtask
 
+  // A discarded request is never answered, so it leaves the order of its line.
+  task automatic drop_order(line_t line, cl_t cluster);
+    if (line_order.exists(line)) begin
+      for (int i = 0; i < line_order[line].size(); i++) begin
+        if (line_order[line][i].cluster == cluster) begin
+          line_order[line].delete(i);
+          return;
+        end
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Protocol table of the model
   // ==========================================================================
@@ -272,6 +284,15 @@ module tb_cghn_tracker_env
     entry_snoop[idx]   = mode;
     expect_valid[idx]  = 1'b1;
     expect_err[idx]    = ERR_NONE;
+
+    // A request of a fenced cluster is discarded at its lookup.
+    if (fen_all_fenced[op.cluster]) begin
+      dec.result        = DEC_DONE;
+      expect_valid[idx] = 1'b0;
+      drop_order(line, op.cluster);
+      entry_dec[idx] = dec;
+      return;
+    end
 
     if (way_on.exists(line)) begin
       dec.way_valid = 1'b1;
@@ -1474,7 +1495,8 @@ module tb_cghn_tracker_env
     line = make_line(100, 1000);
     responses = response_count;
     send(5, REQ_READ_UNIQUE, line);
-    repeat (4) @(negedge clk);
+    do @(negedge clk); while (!lookup_count.exists(line));
+    repeat (2) @(negedge clk);
     fen_all_fenced[5] = 1'b1;
     wait_idle("fenced requester");
     if (!find_update(line, update) || !update.clear[5]) begin
@@ -1498,6 +1520,98 @@ module tb_cghn_tracker_env
     wait_idle("fenced write-back");
     if (!find_update(line_wb, update) || !update.poison) begin
       fail("lost write-back data did not poison the line");
+    end
+    fen_all_fenced[4] = 1'b0;
+  endtask
+
+  task automatic case_fence_undecided();
+    line_t       line;
+    line_t       line_park;
+    line_t       line_new;
+    line_t       victim;
+    sf_backinv_t spawn;
+    int          responses;
+    int          writes;
+    int          flushes;
+
+    // Requests of cluster 4 wait behind a held transaction of their line and
+    // parked for a way when the cluster is fenced. Each is discarded at its
+    // lookup with no snoop, memory access, update op or response, and the
+    // request chained behind one of them is served.
+    line      = make_line(230, 1230);
+    line_park = make_line(231, 1230);
+    set_model(line, SF_UQ, cl_vec_t'(1) << 3, cl_t'(3));
+    snoop_mode[line] = SNOOP_HOLD;
+    send(1, REQ_READ_UNIQUE, line);
+    repeat (20) @(negedge clk);
+    if (held_snoops.size() != 1) begin
+      fail("snoop to the owner not held");
+    end else begin
+      expect_grant[held_snoops[0]] = GRANT_UD;
+    end
+    send(4, REQ_MAKE_INVALID, line);
+    force_result[line_park].push_back(DEC_PARK);
+    send(4, REQ_READ_UNIQUE, line_park);
+    repeat (10) @(negedge clk);
+    send(2, REQ_READ_SHARED, line);
+    repeat (30) @(negedge clk);
+    if ((lookup_count[line] != 1) || (lookup_count[line_park] != 1)) begin
+      fail("waiting requests looked up before the fence");
+    end
+    responses         = response_count;
+    writes            = write_count;
+    flushes           = flush_count;
+    watch_line        = line_park;
+    watch_count       = 0;
+    watch_on          = 1'b1;
+    fen_all_fenced[4] = 1'b1;
+    release_held();
+    wait_idle("undecided requests of a fenced cluster");
+    watch_on = 1'b0;
+    if (lookup_count[line] != 3) begin
+      fail($sformatf(
+           "line of the discarded request looked up %0d times, expected 3", lookup_count[line]));
+    end
+    if ((lookup_count[line_park] != 2) || (watch_count != 1)) begin
+      fail("parked request of a fenced cluster did not end at its lookup");
+    end
+    if ((response_count != responses + 2) || (flush_count != flushes) || (write_count != writes))
+    begin
+      fail("discarded requests were answered or reached memory");
+    end
+    if (count_updates(line_park) != 0) begin
+      fail("discarded request sent an update op");
+    end
+    fen_all_fenced[4]    = 1'b0;
+
+    // A request parked behind the back-invalidation of its owned victim is
+    // discarded once its cluster is fenced. The back-invalidation still
+    // writes the victim back and sets its way INV.
+    line_new             = make_line(232, 1240);
+    victim               = make_line(233, 1240);
+    spawn                = '0;
+    spawn.line           = victim;
+    spawn.set            = line_set(victim);
+    spawn.way            = way_t'(2);
+    spawn.holders        = cl_vec_t'(1) << 5;
+    spawn.state          = SF_UQ;
+    spawn.owner          = cl_t'(5);
+    backinv_on[line_new] = spawn;
+    snoop_mode[victim]   = SNOOP_HOLD;
+    writes               = write_count;
+    send(4, REQ_READ_SHARED, line_new);
+    repeat (30) @(negedge clk);
+    if (lookup_count[line_new] != 1) begin
+      fail("request behind an owned victim not parked");
+    end
+    fen_all_fenced[4] = 1'b1;
+    release_held();
+    wait_idle("fenced requester behind its victim");
+    if ((write_count != writes + 1) || (count_updates(victim) != 1)) begin
+      fail("back-invalidation of the victim did not complete");
+    end
+    if ((lookup_count[line_new] != 2) || (count_updates(line_new) != 0)) begin
+      fail("request behind its victim not discarded at its lookup");
     end
     fen_all_fenced[4] = 1'b0;
   endtask
@@ -2222,6 +2336,7 @@ module tb_cghn_tracker_env
     case_capacity();
     case_quota();
     case_fence();
+    case_fence_undecided();
     case_invalid_wb();
     case_fenced_owner();
     case_timeout();
