@@ -1633,6 +1633,7 @@
   `include "cghn_tests_rejoin.svh"
   `include "cghn_tests_rules.svh"
   `include "cghn_tests_synd.svh"
+  `include "cghn_tests_logfields.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1737,6 +1738,13 @@
       "leave_read_unique_dirty",
       "fence_readshared_owner_o",
       "fence_sharer_write_back":       test_rules(name);
+      "log_fence_comp_ack":            test_log_fence_comp_ack();
+      "log_fence_snoop":               test_log_fence_snoop();
+      "log_fence_snp_credit":          test_log_fence_snp_credit();
+      "log_fence_waits":               test_log_fence_waits();
+      "log_bad_comp_ack":              test_log_bad_comp_ack();
+      "scrub_rate_traffic":            test_scrub_rate_traffic(1'b0);
+      "scrub_rate_busy":               test_scrub_rate_traffic(1'b1);
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
