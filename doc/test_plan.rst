@@ -718,6 +718,33 @@ Test                             Stimulus and check                             
                                  fields, ``CNT_SYND_DROPS`` equals the refusals not logged,
                                  ``CNT_ERRORS`` equals the entries logged, and a write
                                  clears ``CNT_SYND_DROPS``
+``log_fence_comp_ack``           a cluster takes the CompData of a ReadShared and sends no    13.1
+                                 CompAck (``TIMEOUT`` 64): its timeout entry and then its
+                                 fence entry, both with error 0, identifier 0x002 and the
+                                 line in word 1
+``log_fence_snoop``              a cluster leaves the snoop of a line it holds M unanswered:  9.3, 13.1
+                                 the snoop engine's timeout entry carries the tracker index
+                                 of the SNP flit and the line, the fence entry 0x001 and the
+                                 line, and no other entry of the cluster is logged
+``log_fence_snp_credit``         a cluster grants no SNP credit and a SnpInvalid of a line    9.3, 13.1
+                                 it shares waits for one (``TIMEOUT`` 128): exactly a
+                                 timeout and a fence entry, both 0x004 with the line
+``log_fence_waits``              a cluster is fenced in turn for a DAT credit, an RSP credit  9.3, 13.1
+                                 and the data of a granted write-back, and joins again after
+                                 each: timeout and fence entries with 0x004, 0x004 and
+                                 0x002 and the line of the wait
+``log_bad_comp_ack``             CompAcks that the tracker does not expect of the sender, to  13.1
+                                 a free index, to another cluster's read awaiting CompAck
+                                 and to its write-back awaiting data: error 7, the flit's
+                                 index, and the entry's line or 0
+``scrub_rate_traffic``           two clusters send reads, write-backs and maintenance at a    13
+                                 chance of 0.25 a cycle on 200 lines in 60 sets while the
+                                 scrubber runs 1,000 intervals of 16 cycles: fewer than half
+                                 of the probes are deferred, and ``CNT_PROBES`` less
+                                 ``CNT_DEFERRED`` is within 5 below and 1 above the number
+                                 of intervals
+``scrub_rate_busy``              as ``scrub_rate_traffic``, with a request whenever one may   13
+                                 go and snoops answered after up to 60 cycles
 ===============================  ===========================================================  ==============
 
 The cluster model has six knobs for these tests: ``wb_data_invalid`` and
