@@ -610,6 +610,7 @@ module cghn_tracker
 
   cl_vec_t bad_ack_q;
   trk_t    bad_ack_idx_q [N_CLUSTERS];
+  line_t   bad_ack_line_q[N_CLUSTERS];
   cl_vec_t bad_wdat_q;
   trk_t    bad_wdat_idx_q[N_CLUSTERS];
   cl_vec_t bad_ack_take;
@@ -632,6 +633,14 @@ module cghn_tracker
       end else if (bad_ack_take[c] || (ack_bad && !bad_ack_q[c])) begin
         bad_ack_q[c]     <= ack_bad && !bad_ack_q[c];
         bad_ack_idx_q[c] <= ing_trk_ack_idx[c];
+      end
+    end
+
+    // The line of the CompAck's entry as the flit arrives, 0 if it is free
+    always_ff @(posedge clk) begin
+      if (ack_bad && !bad_ack_q[c]) begin
+        bad_ack_line_q[c] <= (entry_phase[ing_trk_ack_idx[c]] == PH_FREE) ? '0
+                           : entry_line[ing_trk_ack_idx[c]];
       end
     end
 
@@ -668,7 +677,7 @@ module cghn_tracker
           cluster: SYND_CL_W'(c),
           ident: SYND_IDENT_W'(bad_ack_idx_q[c]),
           rsvd: '0,
-          line: 32'(entry_line[bad_ack_idx_q[c]])
+          line: 32'(bad_ack_line_q[c])
       };
       synd_want[TRK_DEPTH+N_CLUSTERS+c] = bad_wdat_q[c];
       synd_payload[TRK_DEPTH+N_CLUSTERS+c] = synd_t'{
