@@ -21,8 +21,12 @@ module cghn_fen_synd
     output logic      fen_mem_synd_ready,
     input  cl_vec_t   fen_fence_start,
     input  cl_vec_t   snp_fen_timeout,
+    input  cl_vec_t   snp_fen_credit_timeout,
+    input  line_t     snp_fen_line          [N_CLUSTERS],
     input  cl_vec_t   trk_fen_timeout,
+    input  line_t     trk_fen_timeout_line  [N_CLUSTERS],
     input  cl_vec_t   rsp_fen_timeout,
+    input  line_t     rsp_fen_line          [N_CLUSTERS],
     input  cl_vec_t   fen_leave_grant,
     input  logic      reg_fen_synd_pop,
     output logic      fen_reg_synd_valid,
@@ -55,6 +59,7 @@ module cghn_fen_synd
   logic    [COUNT_W-1:0] fifo_count;
   cl_vec_t               fence_pending_q;
   logic    [CAUSE_W-1:0] fence_cause_q     [N_CLUSTERS];
+  line_t                 fence_line_q      [N_CLUSTERS];
   cl_vec_t               timeout_pending_q;
   cl_vec_t               log_pending;
   cl_vec_t               fence_pick;
@@ -64,6 +69,7 @@ module cghn_fen_synd
   /* verilator lint_on UNUSEDSIGNAL */
   cl_t                   fence_cluster;
   logic    [CAUSE_W-1:0] fence_cause;
+  line_t                 fence_line;
   logic                  log_timeout;
 
   // ==========================================================================
@@ -72,13 +78,32 @@ module cghn_fen_synd
 
   // Each fence is kept per cluster until logged, with the units that timed
   // out. A timeout of a write-data, CompAck or credit wait is logged first as
-  // a timeout entry, because only the snoop engine logs its own timeouts.
+  // a timeout entry, because only the snoop engine logs its own timeouts. A
+  // snoop that waits for a SNP credit is a downstream-credit wait.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fence
-    logic [CAUSE_W-1:0] cause_now;
+    logic  [CAUSE_W-1:0] cause_now;
+    logic                credit_now;
+    line_t               line_now;
 
-    assign cause_now = {
-      fen_leave_grant[c], rsp_fen_timeout[c], trk_fen_timeout[c], snp_fen_timeout[c]
-    };
+    assign credit_now = rsp_fen_timeout[c] || snp_fen_credit_timeout[c];
+    assign cause_now  = {fen_leave_grant[c], credit_now, trk_fen_timeout[c], snp_fen_timeout[c]};
+
+    // Line of one wait that timed out, or of the UD grant
+    always_comb begin
+      if (snp_fen_timeout[c] || snp_fen_credit_timeout[c]) begin
+        line_now = snp_fen_line[c];
+      end else if (trk_fen_timeout[c]) begin
+        line_now = trk_fen_timeout_line[c];
+      end else begin
+        line_now = rsp_fen_line[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fen_fence_start[c]) begin
+        fence_line_q[c] <= line_now;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -87,7 +112,7 @@ module cghn_fen_synd
         fence_cause_q[c]     <= '0;
       end else if (fen_fence_start[c]) begin
         fence_pending_q[c]   <= 1'b1;
-        timeout_pending_q[c] <= rsp_fen_timeout[c] || trk_fen_timeout[c];
+        timeout_pending_q[c] <= credit_now || trk_fen_timeout[c];
         fence_cause_q[c]     <= cause_now;
       end else if (fence_pick[c] && slot_ready[FENCE_SLOT]) begin
         if (log_timeout) begin
@@ -115,9 +140,11 @@ module cghn_fen_synd
   // index can pass the end of the array
   always_comb begin
     fence_cause = '0;
+    fence_line  = '0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (fence_pick[c]) begin
         fence_cause = fence_cause | fence_cause_q[c];
+        fence_line  = fence_line | fence_line_q[c];
       end
     end
   end
@@ -145,7 +172,7 @@ module cghn_fen_synd
           cluster: 4'(fence_cluster),
           ident: 12'(fence_cause),
           rsvd: '0,
-          line: '0
+          line: 32'(fence_line)
       };
 
   assign slot_ready = ~slot_valid_q | grant;

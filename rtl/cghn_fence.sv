@@ -17,8 +17,12 @@ module cghn_fence
     output logic                         fen_all_tick,
     input  logic        [ TIMEOUT_W-1:0] reg_all_timeout,
     input  cl_vec_t                      snp_fen_timeout,
+    input  cl_vec_t                      snp_fen_credit_timeout,
+    input  line_t                        snp_fen_line           [N_CLUSTERS],
     input  cl_vec_t                      trk_fen_timeout,
+    input  line_t                        trk_fen_timeout_line   [N_CLUSTERS],
     input  cl_vec_t                      rsp_fen_timeout,
+    input  line_t                        rsp_fen_line           [N_CLUSTERS],
     input  cl_vec_t                      rsp_fen_unique_dirty,
     input  cl_vec_t                      trk_fen_busy,
     input  cl_vec_t                      trk_fen_own_busy,
@@ -66,7 +70,8 @@ module cghn_fence
   // A UD grant that reaches a cluster after its coh_req fell cannot be
   // written back, so the cluster is fenced and the fence poisons the line.
   assign leave_grant = rsp_fen_unique_dirty & leaving;
-  assign timeout     = snp_fen_timeout | trk_fen_timeout | rsp_fen_timeout | leave_grant;
+  assign timeout     = snp_fen_timeout | snp_fen_credit_timeout | trk_fen_timeout
+                     | rsp_fen_timeout | leave_grant;
 
   // ==========================================================================
   // Cluster handshakes
@@ -146,32 +151,36 @@ module cghn_fence
   // ==========================================================================
 
   cghn_fen_synd u_synd (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ing_fen_synd_valid   (ing_fen_synd_valid),
-      .ing_fen_synd         (ing_fen_synd),
-      .fen_ing_synd_ready   (fen_ing_synd_ready),
-      .trk_fen_synd_valid   (trk_fen_synd_valid),
-      .trk_fen_synd         (trk_fen_synd),
-      .fen_trk_synd_ready   (fen_trk_synd_ready),
-      .snp_fen_synd_valid   (snp_fen_synd_valid),
-      .snp_fen_synd         (snp_fen_synd),
-      .fen_snp_synd_ready   (fen_snp_synd_ready),
-      .mem_fen_synd_valid   (mem_fen_synd_valid),
-      .mem_fen_synd         (mem_fen_synd),
-      .fen_mem_synd_ready   (fen_mem_synd_ready),
-      .fen_fence_start      (fence_start),
-      .snp_fen_timeout      (snp_fen_timeout),
-      .trk_fen_timeout      (trk_fen_timeout),
-      .rsp_fen_timeout      (rsp_fen_timeout),
-      .fen_leave_grant      (leave_grant),
-      .reg_fen_synd_pop     (reg_fen_synd_pop),
-      .fen_reg_synd_valid   (fen_reg_synd_valid),
-      .fen_reg_synd         (fen_reg_synd),
-      .fen_reg_synd_overflow(fen_reg_synd_overflow),
-      .fen_reg_synd_event   (fen_reg_synd_event),
-      .fen_reg_synd_src     (fen_reg_synd_src),
-      .fen_reg_synd_drop    (fen_reg_synd_drop)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ing_fen_synd_valid    (ing_fen_synd_valid),
+      .ing_fen_synd          (ing_fen_synd),
+      .fen_ing_synd_ready    (fen_ing_synd_ready),
+      .trk_fen_synd_valid    (trk_fen_synd_valid),
+      .trk_fen_synd          (trk_fen_synd),
+      .fen_trk_synd_ready    (fen_trk_synd_ready),
+      .snp_fen_synd_valid    (snp_fen_synd_valid),
+      .snp_fen_synd          (snp_fen_synd),
+      .fen_snp_synd_ready    (fen_snp_synd_ready),
+      .mem_fen_synd_valid    (mem_fen_synd_valid),
+      .mem_fen_synd          (mem_fen_synd),
+      .fen_mem_synd_ready    (fen_mem_synd_ready),
+      .fen_fence_start       (fence_start),
+      .snp_fen_timeout       (snp_fen_timeout),
+      .snp_fen_credit_timeout(snp_fen_credit_timeout),
+      .snp_fen_line          (snp_fen_line),
+      .trk_fen_timeout       (trk_fen_timeout),
+      .trk_fen_timeout_line  (trk_fen_timeout_line),
+      .rsp_fen_timeout       (rsp_fen_timeout),
+      .rsp_fen_line          (rsp_fen_line),
+      .fen_leave_grant       (leave_grant),
+      .reg_fen_synd_pop      (reg_fen_synd_pop),
+      .fen_reg_synd_valid    (fen_reg_synd_valid),
+      .fen_reg_synd          (fen_reg_synd),
+      .fen_reg_synd_overflow (fen_reg_synd_overflow),
+      .fen_reg_synd_event    (fen_reg_synd_event),
+      .fen_reg_synd_src      (fen_reg_synd_src),
+      .fen_reg_synd_drop     (fen_reg_synd_drop)
   );
 
 endmodule

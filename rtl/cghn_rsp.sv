@@ -15,6 +15,7 @@ module cghn_rsp
     output cl_vec_t   rsp_ing_err_ready,
     output cl_vec_t   rsp_fen_err_pending,
     output trk_vec_t  rsp_trk_sent,
+    input  line_t     trk_rsp_entry_line    [ TRK_DEPTH],
     output cl_vec_t   rsp_ing_rsp_free_valid,
     output txid_t     rsp_ing_rsp_free_txn  [N_CLUSTERS],
     output cl_vec_t   rsp_ing_dat_free_valid,
@@ -36,7 +37,8 @@ module cghn_rsp
     input  cl_vec_t   fen_all_fenced,
     input  logic      fen_all_tick,
     output cl_vec_t   rsp_fen_timeout,
-    output cl_vec_t   rsp_fen_unique_dirty
+    output cl_vec_t   rsp_fen_unique_dirty,
+    output line_t     rsp_fen_line          [N_CLUSTERS]
 );
 
   localparam int unsigned RSP_QUEUE_DEPTH = 4;
@@ -52,6 +54,9 @@ module cghn_rsp
   cl_vec_t datq_push_ready;
   cl_vec_t rspq_timeout;
   cl_vec_t datq_timeout;
+  cl_vec_t rspq_wait_trk;
+  trk_t    rspq_wait_idx   [N_CLUSTERS];
+  trk_t    datq_wait_idx   [N_CLUSTERS];
   cl_vec_t rspq_sent_valid;
   trk_t    rspq_sent_idx   [N_CLUSTERS];
   cl_vec_t datq_sent_valid;
@@ -104,6 +109,8 @@ module cghn_rsp
         .fen_rsp_join      (fen_all_join[c]),
         .fen_all_tick      (fen_all_tick),
         .rsp_fen_timeout   (rspq_timeout[c]),
+        .rsp_wait_trk      (rspq_wait_trk[c]),
+        .rsp_wait_idx      (rspq_wait_idx[c]),
         .rsp_sent_valid    (rspq_sent_valid[c]),
         .rsp_sent_idx      (rspq_sent_idx[c]),
         .rsp_ing_free_valid(rsp_ing_rsp_free_valid[c]),
@@ -134,6 +141,7 @@ module cghn_rsp
         .fen_rsp_join          (fen_all_join[c]),
         .fen_all_tick          (fen_all_tick),
         .rsp_fen_timeout       (datq_timeout[c]),
+        .rsp_wait_idx          (datq_wait_idx[c]),
         .rsp_sent_valid        (datq_sent_valid[c]),
         .rsp_sent_idx          (datq_sent_idx[c]),
         .rsp_drop_valid        (datq_drop_valid[c]),
@@ -152,6 +160,34 @@ module cghn_rsp
         && (hn_cl_dat_flit[c].grant == GRANT_UD))
         || (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
         && (hn_cl_rsp_flit[c].grant == GRANT_UD));
+  end
+
+  // ==========================================================================
+  // Fence entry lines
+  // ==========================================================================
+
+  // The line of a UD grant at the port, or else of a response that waits
+  // for a credit. Only a refused request's error response has no line.
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
+    logic line_known;
+    trk_t line_idx;
+
+    always_comb begin
+      line_known = 1'b1;
+      if (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
+          && (hn_cl_rsp_flit[c].grant == GRANT_UD)) begin
+        line_idx = hn_cl_rsp_flit[c].trk_idx;
+      end else if (hn_cl_dat_valid[c] && (hn_cl_dat_flit[c].grant == GRANT_UD)) begin
+        line_idx = hn_cl_dat_flit[c].trk_idx;
+      end else if (datq_timeout[c]) begin
+        line_idx = datq_wait_idx[c];
+      end else begin
+        line_idx   = rspq_wait_idx[c];
+        line_known = rspq_wait_trk[c];
+      end
+    end
+
+    assign rsp_fen_line[c] = line_known ? trk_rsp_entry_line[line_idx] : '0;
   end
 
   // ==========================================================================

@@ -28,6 +28,7 @@ module cghn_rsp_datq
     input  logic      fen_rsp_join,
     input  logic      fen_all_tick,
     output logic      rsp_fen_timeout,
+    output trk_t      rsp_wait_idx,
     output logic      rsp_sent_valid,
     output trk_t      rsp_sent_idx,
     output logic      rsp_drop_valid,
@@ -247,5 +248,8 @@ module cghn_rsp_datq
       .fen_all_tick(fen_all_tick),
       .rsp_timeout (rsp_fen_timeout)
   );
+
+  // A held beat waits ahead of the head
+  assign rsp_wait_idx = held_q ? header_s1.trk_idx : head.trk_idx;
 
 endmodule

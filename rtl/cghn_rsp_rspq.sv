@@ -32,6 +32,8 @@ module cghn_rsp_rspq
     input  logic       fen_rsp_join,
     input  logic       fen_all_tick,
     output logic       rsp_fen_timeout,
+    output logic       rsp_wait_trk,
+    output trk_t       rsp_wait_idx,
     output logic       rsp_sent_valid,
     output trk_t       rsp_sent_idx,
     output logic       rsp_ing_free_valid,
@@ -233,5 +235,10 @@ module cghn_rsp_rspq
       .fen_all_tick(fen_all_tick),
       .rsp_timeout (rsp_fen_timeout)
   );
+
+  // A tracker response waiting at the head names the line of a timeout. An
+  // error response of a refused request has no tracker entry.
+  assign rsp_wait_trk = trk_head_valid;
+  assign rsp_wait_idx = trk_head.trk_idx;
 
 endmodule

@@ -15,10 +15,10 @@ module cghn_snoop
     input  snp_req_t                       scr_snp_req,
     output logic                           snp_scr_req_ready,
     output cl_vec_t                        hn_cl_snp_valid,
-    output snp_flit_t                      hn_cl_snp_flit      [N_CLUSTERS],
+    output snp_flit_t                      hn_cl_snp_flit        [N_CLUSTERS],
     input  cl_vec_t                        cl_hn_snp_credit,
     input  cl_vec_t                        ing_snp_srsp_valid,
-    input  srsp_msg_t                      ing_snp_srsp        [N_CLUSTERS],
+    input  srsp_msg_t                      ing_snp_srsp          [N_CLUSTERS],
     output logic                           snp_trk_result_valid,
     output snp_result_t                    snp_trk_result,
     output logic                           snp_scr_result_valid,
@@ -29,6 +29,8 @@ module cghn_snoop
     input  cl_vec_t                        fen_all_fenced,
     input  logic                           fen_all_tick,
     output cl_vec_t                        snp_fen_timeout,
+    output cl_vec_t                        snp_fen_credit_timeout,
+    output line_t                          snp_fen_line          [N_CLUSTERS],
     output cl_vec_t                        snp_fen_busy,
     output logic                           snp_fen_synd_valid,
     output synd_t                          snp_fen_synd,
@@ -83,57 +85,57 @@ module cghn_snoop
   cl_vec_t                         take_dead;
 
   // Send ports
-  snp_req_t                        entry_payload          [    ENTRIES];
-  logic        [      ENTRIES-1:0] port_unsent            [ N_CLUSTERS];
-  logic        [      ENTRIES-1:0] port_sent              [ N_CLUSTERS];
-  snp_req_t                        port_pick              [ N_CLUSTERS];
+  snp_req_t                        entry_payload        [    ENTRIES];
+  logic        [      ENTRIES-1:0] port_unsent          [ N_CLUSTERS];
+  logic        [      ENTRIES-1:0] port_sent            [ N_CLUSTERS];
+  snp_req_t                        port_pick            [ N_CLUSTERS];
   cl_vec_t                         port_credit_timeout;
 
   // Responses
   cl_vec_t                         resp_snoop;
   cl_vec_t                         resp_data;
-  cl_state_e                       resp_state             [ N_CLUSTERS];
+  cl_state_e                       resp_state           [ N_CLUSTERS];
   cl_vec_t                         resp_accepted;
   cl_vec_t                         resp_bad;
-  synd_t                           resp_entry             [ N_CLUSTERS];
+  synd_t                           resp_entry           [ N_CLUSTERS];
 
   // Tracker entries
-  way_t                            trk_way_q              [  TRK_DEPTH];
-  snp_op_e                         trk_op_q               [  TRK_DEPTH];
-  line_t                           trk_line_q             [  TRK_DEPTH];
-  cl_vec_t                         trk_unsent             [  TRK_DEPTH];
-  cl_vec_t                         trk_pending            [  TRK_DEPTH];
-  cl_vec_t                         trk_sent               [  TRK_DEPTH];
+  way_t                            trk_way_q            [  TRK_DEPTH];
+  snp_op_e                         trk_op_q             [  TRK_DEPTH];
+  line_t                           trk_line_q           [  TRK_DEPTH];
+  cl_vec_t                         trk_unsent           [  TRK_DEPTH];
+  cl_vec_t                         trk_pending          [  TRK_DEPTH];
+  cl_vec_t                         trk_sent             [  TRK_DEPTH];
   logic        [    TRK_DEPTH-1:0] trk_alloc;
   logic        [    TRK_DEPTH-1:0] trk_report;
   logic        [    TRK_DEPTH-1:0] trk_live;
   logic        [    TRK_DEPTH-1:0] trk_complete;
-  cl_vec_t                         trk_hit                [  TRK_DEPTH];
-  cl_vec_t                         trk_accept             [  TRK_DEPTH];
-  cl_vec_t                         trk_expire             [  TRK_DEPTH];
-  cl_vec_t                         trk_invalid            [  TRK_DEPTH];
-  cl_vec_t                         trk_kept               [  TRK_DEPTH];
-  cl_vec_t                         trk_timed_out          [  TRK_DEPTH];
-  cl_vec_t                         trk_data_from          [  TRK_DEPTH];
+  cl_vec_t                         trk_hit              [  TRK_DEPTH];
+  cl_vec_t                         trk_accept           [  TRK_DEPTH];
+  cl_vec_t                         trk_expire           [  TRK_DEPTH];
+  cl_vec_t                         trk_invalid          [  TRK_DEPTH];
+  cl_vec_t                         trk_kept             [  TRK_DEPTH];
+  cl_vec_t                         trk_timed_out        [  TRK_DEPTH];
+  cl_vec_t                         trk_data_from        [  TRK_DEPTH];
   logic        [    TRK_DEPTH-1:0] trk_bad;
 
   // Scrub rows and entries
-  trk_t                            row_trk_q              [   SCR_ROWS];
-  line_t                           scr_line_q             [SCR_ENTRIES];
-  cl_vec_t                         scr_unsent             [SCR_ENTRIES];
-  cl_vec_t                         scr_pending            [SCR_ENTRIES];
-  cl_vec_t                         scr_sent               [SCR_ENTRIES];
+  trk_t                            row_trk_q            [   SCR_ROWS];
+  line_t                           scr_line_q           [SCR_ENTRIES];
+  cl_vec_t                         scr_unsent           [SCR_ENTRIES];
+  cl_vec_t                         scr_pending          [SCR_ENTRIES];
+  cl_vec_t                         scr_sent             [SCR_ENTRIES];
   logic        [  SCR_ENTRIES-1:0] scr_alloc;
   logic        [  SCR_ENTRIES-1:0] scr_report;
   logic        [  SCR_ENTRIES-1:0] scr_live;
   logic        [  SCR_ENTRIES-1:0] scr_complete;
-  cl_vec_t                         scr_hit                [SCR_ENTRIES];
-  cl_vec_t                         scr_accept             [SCR_ENTRIES];
-  cl_vec_t                         scr_expire             [SCR_ENTRIES];
-  cl_vec_t                         scr_invalid            [SCR_ENTRIES];
-  cl_vec_t                         scr_kept               [SCR_ENTRIES];
-  cl_vec_t                         scr_timed_out          [SCR_ENTRIES];
-  cl_vec_t                         scr_data_from          [SCR_ENTRIES];
+  cl_vec_t                         scr_hit              [SCR_ENTRIES];
+  cl_vec_t                         scr_accept           [SCR_ENTRIES];
+  cl_vec_t                         scr_expire           [SCR_ENTRIES];
+  cl_vec_t                         scr_invalid          [SCR_ENTRIES];
+  cl_vec_t                         scr_kept             [SCR_ENTRIES];
+  cl_vec_t                         scr_timed_out        [SCR_ENTRIES];
+  cl_vec_t                         scr_data_from        [SCR_ENTRIES];
   logic        [  SCR_ENTRIES-1:0] scr_bad;
 
   // Results
@@ -160,18 +162,15 @@ module cghn_snoop
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Timeout and syndromes
-  logic        [      ENTRIES-1:0] entry_expiring;
+  logic        [      ENTRIES-1:0] entry_expiring       [ N_CLUSTERS];
+  logic        [      ENTRIES-1:0] expiring_onehot      [ N_CLUSTERS];
   // The one-hot form of the first expiring entry is enough.
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic        [ENTRY_INDEX_W-1:0] expiring_index;
-  (* unused *)cl_vec_t                         credit_expiring_onehot;
-  (* unused *)logic                            credit_expiring_found;
+  (* unused *)logic        [ENTRY_INDEX_W-1:0] expiring_index       [ N_CLUSTERS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      ENTRIES-1:0] expiring_onehot;
-  logic                            expiring_found;
-  cl_t                             credit_expiring_index;
   cl_vec_t                         timeout_event;
-  synd_t                           timeout_entry;
+  trk_t                            timeout_trk_idx      [ N_CLUSTERS];
+  line_t                           timeout_line         [ N_CLUSTERS];
 
   // ==========================================================================
   // Input registers
@@ -618,63 +617,65 @@ module cghn_snoop
   // Timeout
   // ==========================================================================
 
-  // The syndrome names the first expiring snoop of the tick, tracker entries
-  // before scrub entries, or else the snoop that the first cluster out of
-  // credits has waiting.
+  // A snoop answer that times out is logged here and fences its cluster. A
+  // snoop that waits too long for a SNP credit is a downstream-credit wait,
+  // which the fence unit logs.
   always_comb begin
-    timeout_event = port_credit_timeout;
-    for (int r = 0; r < TRK_DEPTH; r++) begin
-      timeout_event     = timeout_event | trk_expire[r];
-      entry_expiring[r] = trk_expire[r] != '0;
-    end
-    for (int e = 0; e < SCR_ENTRIES; e++) begin
-      timeout_event               = timeout_event | scr_expire[e];
-      entry_expiring[TRK_DEPTH+e] = scr_expire[e] != '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      for (int r = 0; r < TRK_DEPTH; r++) begin
+        entry_expiring[c][r] = trk_expire[r][c];
+      end
+      for (int e = 0; e < SCR_ENTRIES; e++) begin
+        entry_expiring[c][TRK_DEPTH+e] = scr_expire[e][c];
+      end
     end
   end
 
-  // An SRSP answer of this cycle decides which entries expire, so the pick
-  // is a prefix OR and the payload an AND-OR of its one-hot result. An
-  // increment and an index mux here missed the clock at 128 entries.
-  cghn_first_one_prefix #(
-      .N(ENTRIES)
-  ) u_expiring (
-      .first_vector(entry_expiring),
-      .first_found (expiring_found),
-      .first_onehot(expiring_onehot),
-      .first_index (expiring_index)
-  );
+  // Each cluster names its first expiring snoop of the tick, tracker
+  // entries before scrub entries. An SRSP answer of this cycle decides which
+  // entries expire, so the pick is a prefix OR and the payload an AND-OR of
+  // its one-hot result. An increment and an index mux here missed the clock
+  // at 128 entries.
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_expiry
+    cghn_first_one_prefix #(
+        .N(ENTRIES)
+    ) u_pick (
+        .first_vector(entry_expiring[c]),
+        .first_found (timeout_event[c]),
+        .first_onehot(expiring_onehot[c]),
+        .first_index (expiring_index[c])
+    );
 
-  cghn_first_one #(
-      .N(N_CLUSTERS)
-  ) u_credit_expiring (
-      .first_vector(port_credit_timeout),
-      .first_found (credit_expiring_found),
-      .first_onehot(credit_expiring_onehot),
-      .first_index (credit_expiring_index)
-  );
-
-  // A timeout entry names the snoop's tracker index and line.
-  always_comb begin
-    timeout_entry = '0;
-    if (expiring_found) begin
+    always_comb begin
+      timeout_trk_idx[c] = '0;
+      timeout_line[c]    = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (expiring_onehot[i]) begin
-          timeout_entry.ident = timeout_entry.ident | 12'(entry_payload[i].trk_idx);
-          timeout_entry.line  = timeout_entry.line | 32'(entry_payload[i].line);
+        if (expiring_onehot[c][i]) begin
+          timeout_trk_idx[c] = timeout_trk_idx[c] | entry_payload[i].trk_idx;
+          timeout_line[c]    = timeout_line[c] | entry_payload[i].line;
         end
       end
-    end else if (32'(credit_expiring_index) < N_CLUSTERS) begin
-      timeout_entry.ident = 12'(port_pick[credit_expiring_index].trk_idx);
-      timeout_entry.line  = 32'(port_pick[credit_expiring_index].line);
+    end
+  end
+
+  // Line of the timed-out wait, for the fence entry
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
+    always_ff @(posedge clk) begin
+      if (timeout_event[c]) begin
+        snp_fen_line[c] <= timeout_line[c];
+      end else if (port_credit_timeout[c]) begin
+        snp_fen_line[c] <= port_pick[c].line;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snp_fen_timeout <= '0;
+      snp_fen_timeout        <= '0;
+      snp_fen_credit_timeout <= '0;
     end else begin
-      snp_fen_timeout <= timeout_event;
+      snp_fen_timeout        <= timeout_event;
+      snp_fen_credit_timeout <= port_credit_timeout;
     end
   end
 
@@ -705,7 +706,8 @@ module cghn_snoop
       .bad_event         (resp_bad),
       .bad_entry         (resp_entry),
       .timeout_event     (timeout_event),
-      .timeout_entry     (timeout_entry),
+      .timeout_trk_idx   (timeout_trk_idx),
+      .timeout_line      (timeout_line),
       .snp_fen_synd_valid(snp_fen_synd_valid),
       .snp_fen_synd      (snp_fen_synd),
       .fen_snp_synd_ready(fen_snp_synd_ready),

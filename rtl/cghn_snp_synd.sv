@@ -16,9 +16,10 @@ module cghn_snp_synd
     // Only the identifier and line fields of an event entry are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  synd_t                      bad_entry         [N_CLUSTERS],
-    input  cl_vec_t                    timeout_event,
-    input  synd_t                      timeout_entry,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  cl_vec_t                    timeout_event,
+    input  trk_t                       timeout_trk_idx   [N_CLUSTERS],
+    input  line_t                      timeout_line      [N_CLUSTERS],
     // Syndrome output
     output logic                       snp_fen_synd_valid,
     output synd_t                      snp_fen_synd,
@@ -58,7 +59,7 @@ module cghn_snp_synd
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin
       event_slot[c]            = '{ident: bad_entry[c].ident, line: bad_entry[c].line};
-      event_slot[N_CLUSTERS+c] = '{ident: timeout_entry.ident, line: timeout_entry.line};
+      event_slot[N_CLUSTERS+c] = '{ident: 12'(timeout_trk_idx[c]), line: 32'(timeout_line[c])};
     end
   end
 

@@ -155,6 +155,8 @@ module cghn_top
   cl_vec_t                         rsp_fen_err_pending;
   cl_vec_t                         rsp_fen_unique_dirty;
   cl_vec_t                         trk_fen_timeout;
+  line_t                           trk_fen_timeout_line       [N_CLUSTERS];
+  line_t                           trk_rsp_entry_line         [ TRK_DEPTH];
   logic                            scr_trk_probe_valid;
   set_t                            scr_trk_probe_set;
   logic                            trk_scr_probe_ready;
@@ -188,6 +190,8 @@ module cghn_top
   logic                            snp_scr_result_valid;
   snp_result_t                     snp_scr_result;
   cl_vec_t                         snp_fen_timeout;
+  cl_vec_t                         snp_fen_credit_timeout;
+  line_t                           snp_fen_line               [N_CLUSTERS];
   cl_vec_t                         snp_fen_busy;
   cl_vec_t                         top_fen_busy;
   logic                            snp_fen_synd_valid;
@@ -217,6 +221,7 @@ module cghn_top
   cl_vec_t                         dbuf_rsp_rd_data_valid;
   data_t                           dbuf_rsp_rd_data           [N_CLUSTERS];
   cl_vec_t                         rsp_fen_timeout;
+  line_t                           rsp_fen_line               [N_CLUSTERS];
   logic            [TIMEOUT_W-1:0] reg_all_timeout;
   logic                            reg_fen_unfence_valid;
   cl_t                             reg_fen_unfence_cluster;
@@ -352,6 +357,7 @@ module cghn_top
       .trk_rsp_req (trk_rsp_req),
       .rsp_trk_req_ready (rsp_trk_req_ready),
       .rsp_trk_sent (rsp_trk_sent),
+      .trk_rsp_entry_line (trk_rsp_entry_line),
       .fen_all_active (fen_all_active),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -361,6 +367,7 @@ module cghn_top
       .trk_fen_busy (trk_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),
       .trk_fen_timeout (trk_fen_timeout),
+      .trk_fen_timeout_line (trk_fen_timeout_line),
       .scr_trk_probe_valid (scr_trk_probe_valid),
       .scr_trk_probe_set (scr_trk_probe_set),
       .trk_scr_probe_ready (trk_scr_probe_ready),
@@ -431,6 +438,8 @@ module cghn_top
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
       .snp_fen_timeout (snp_fen_timeout),
+      .snp_fen_credit_timeout (snp_fen_credit_timeout),
+      .snp_fen_line (snp_fen_line),
       .snp_fen_busy (snp_fen_busy),
       .snp_fen_synd_valid (snp_fen_synd_valid),
       .snp_fen_synd (snp_fen_synd),
@@ -562,6 +571,7 @@ module cghn_top
       .rsp_ing_err_ready (rsp_ing_err_ready),
       .rsp_fen_err_pending (rsp_fen_err_pending),
       .rsp_trk_sent (rsp_trk_sent),
+      .trk_rsp_entry_line (trk_rsp_entry_line),
       .rsp_ing_rsp_free_valid (rsp_ing_rsp_free_valid),
       .rsp_ing_rsp_free_txn (rsp_ing_rsp_free_txn),
       .rsp_ing_dat_free_valid (rsp_ing_dat_free_valid),
@@ -583,7 +593,8 @@ module cghn_top
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
       .rsp_fen_timeout (rsp_fen_timeout),
-      .rsp_fen_unique_dirty (rsp_fen_unique_dirty)
+      .rsp_fen_unique_dirty (rsp_fen_unique_dirty),
+      .rsp_fen_line (rsp_fen_line)
   );
 
   cghn_fence u_fence (
@@ -599,8 +610,12 @@ module cghn_top
       .fen_all_tick (fen_all_tick),
       .reg_all_timeout (reg_all_timeout),
       .snp_fen_timeout (snp_fen_timeout),
+      .snp_fen_credit_timeout (snp_fen_credit_timeout),
+      .snp_fen_line (snp_fen_line),
       .trk_fen_timeout (trk_fen_timeout),
+      .trk_fen_timeout_line (trk_fen_timeout_line),
       .rsp_fen_timeout (rsp_fen_timeout),
+      .rsp_fen_line (rsp_fen_line),
       .rsp_fen_unique_dirty (rsp_fen_unique_dirty),
       .trk_fen_busy (top_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),

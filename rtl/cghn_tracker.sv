@@ -53,6 +53,7 @@ module cghn_tracker
     output rsp_req_t                    trk_rsp_req,
     input  cl_vec_t                     rsp_trk_req_ready,
     input  trk_vec_t                    rsp_trk_sent,
+    output line_t                       trk_rsp_entry_line         [ TRK_DEPTH],
     input  cl_vec_t                     fen_all_active,
     input  cl_vec_t                     fen_all_fenced,
     input  logic                        fen_all_tick,
@@ -62,6 +63,7 @@ module cghn_tracker
     output cl_vec_t                     trk_fen_busy,
     output cl_vec_t                     trk_fen_own_busy,
     output cl_vec_t                     trk_fen_timeout,
+    output line_t                       trk_fen_timeout_line       [N_CLUSTERS],
     input  logic                        scr_trk_probe_valid,
     input  set_t                        scr_trk_probe_set,
     output logic                        trk_scr_probe_ready,
@@ -769,5 +771,50 @@ module cghn_tracker
       trk_fen_timeout <= timeout_d;
     end
   end
+
+  // Line of one timed-out wait of each cluster, for its fence entry
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_timeout_line
+    trk_vec_t timeout_here;
+    trk_vec_t timeout_first;
+    line_t    timeout_line;
+    // The line is selected by the one-hot pick alone.
+    /* verilator lint_off UNUSEDSIGNAL */
+    (* unused *)logic timeout_found;
+    (* unused *)trk_t timeout_index;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      for (int i = 0; i < TRK_DEPTH; i++) begin
+        timeout_here[i] = entry_timeout[i] && (entry_timeout_cluster[i] == cl_t'(c));
+      end
+    end
+
+    cghn_first_one_prefix #(
+        .N(TRK_DEPTH)
+    ) u_timeout_pick (
+        .first_vector(timeout_here),
+        .first_found (timeout_found),
+        .first_onehot(timeout_first),
+        .first_index (timeout_index)
+    );
+
+    always_comb begin
+      timeout_line = '0;
+      for (int i = 0; i < TRK_DEPTH; i++) begin
+        if (timeout_first[i]) begin
+          timeout_line = timeout_line | entry_line[i];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (timeout_d[c]) begin
+        trk_fen_timeout_line[c] <= timeout_line;
+      end
+    end
+  end
+
+  // Entry lines, for the response unit's fence entries
+  assign trk_rsp_entry_line = entry_line;
 
 endmodule

@@ -2,7 +2,9 @@
 // cghn_snoop_bind.sv : checker binds for the snoop engine and scrubber
 // ============================================================================
 
-bind cghn_snoop cghn_snoop_chk u_cghn_snoop_chk (
+bind cghn_snoop cghn_snoop_chk #(
+    .ENTRIES(ENTRIES)
+) u_cghn_snoop_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .soc_hn_instance     (soc_hn_instance),
@@ -24,6 +26,10 @@ bind cghn_snoop cghn_snoop_chk u_cghn_snoop_chk (
     .fen_all_fenced      (fen_all_fenced),
     .fen_all_tick        (fen_all_tick),
     .snp_fen_timeout     (snp_fen_timeout),
+    .entry_expiring      (entry_expiring),
+    .timeout_event       (timeout_event),
+    .expiring_onehot     (expiring_onehot),
+    .expiring_index      (expiring_index),
     .snp_fen_synd_valid  (snp_fen_synd_valid),
     .snp_fen_synd        (snp_fen_synd),
     .fen_snp_synd_ready  (fen_snp_synd_ready)
@@ -50,15 +56,4 @@ bind cghn_scrub cghn_scrub_chk u_cghn_scrub_chk (
     .scr_trk_done_idx      (scr_trk_done_idx),
     .scr_reg_deferred_event(scr_reg_deferred_event),
     .scr_reg_clear_count   (scr_reg_clear_count)
-);
-
-bind cghn_snoop cghn_first_one_prefix_chk #(
-    .N(ENTRIES)
-) u_expiring_prefix_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .first_vector(entry_expiring),
-    .first_found (expiring_found),
-    .first_onehot(expiring_onehot),
-    .first_index (expiring_index)
 );

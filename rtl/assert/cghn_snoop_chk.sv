@@ -4,31 +4,37 @@
 
 module cghn_snoop_chk
   import cghn_pkg::*;
-(
-    input logic        clk,
-    input logic        rst_n,
-    input inst_t       soc_hn_instance,
-    input logic        trk_snp_req_valid,
-    input snp_req_t    trk_snp_req,
-    input logic        snp_trk_req_ready,
-    input logic        scr_snp_req_valid,
-    input snp_req_t    scr_snp_req,
-    input logic        snp_scr_req_ready,
-    input cl_vec_t     hn_cl_snp_valid,
-    input snp_flit_t   hn_cl_snp_flit      [N_CLUSTERS],
-    input cl_vec_t     cl_hn_snp_credit,
-    input logic        snp_trk_result_valid,
-    input snp_result_t snp_trk_result,
-    input logic        snp_scr_result_valid,
-    input snp_result_t snp_scr_result,
-    input cl_vec_t     fen_all_active,
-    input cl_vec_t     fen_all_join,
-    input cl_vec_t     fen_all_fenced,
-    input logic        fen_all_tick,
-    input cl_vec_t     snp_fen_timeout,
-    input logic        snp_fen_synd_valid,
-    input synd_t       snp_fen_synd,
-    input logic        fen_snp_synd_ready
+#(
+    parameter int ENTRIES = TRK_DEPTH + INT_DEPTH * SF_WAYS
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input inst_t                             soc_hn_instance,
+    input logic                              trk_snp_req_valid,
+    input snp_req_t                          trk_snp_req,
+    input logic                              snp_trk_req_ready,
+    input logic                              scr_snp_req_valid,
+    input snp_req_t                          scr_snp_req,
+    input logic                              snp_scr_req_ready,
+    input cl_vec_t                           hn_cl_snp_valid,
+    input snp_flit_t                         hn_cl_snp_flit      [N_CLUSTERS],
+    input cl_vec_t                           cl_hn_snp_credit,
+    input logic                              snp_trk_result_valid,
+    input snp_result_t                       snp_trk_result,
+    input logic                              snp_scr_result_valid,
+    input snp_result_t                       snp_scr_result,
+    input cl_vec_t                           fen_all_active,
+    input cl_vec_t                           fen_all_join,
+    input cl_vec_t                           fen_all_fenced,
+    input logic                              fen_all_tick,
+    input cl_vec_t                           snp_fen_timeout,
+    input logic        [        ENTRIES-1:0] entry_expiring      [N_CLUSTERS],
+    input cl_vec_t                           timeout_event,
+    input logic        [        ENTRIES-1:0] expiring_onehot     [N_CLUSTERS],
+    input logic        [$clog2(ENTRIES)-1:0] expiring_index      [N_CLUSTERS],
+    input logic                              snp_fen_synd_valid,
+    input synd_t                             snp_fen_synd,
+    input logic                              fen_snp_synd_ready
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -276,6 +282,20 @@ module cghn_snoop_chk
   // ==========================================================================
   // Timeout and syndromes
   // ==========================================================================
+
+  // Expiring snoop of each cluster
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_expiry
+    cghn_first_one_prefix_chk #(
+        .N(ENTRIES)
+    ) u_expiring_prefix_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .first_vector(entry_expiring[c]),
+        .first_found (timeout_event[c]),
+        .first_onehot(expiring_onehot[c]),
+        .first_index (expiring_index[c])
+    );
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) snp_fen_timeout != '0 |-> $past(
       fen_all_tick

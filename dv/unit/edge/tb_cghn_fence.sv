@@ -23,8 +23,13 @@ module tb_cghn_fence;
   logic                         fen_all_tick;
   logic        [ TIMEOUT_W-1:0] reg_all_timeout;
   cl_vec_t                      snp_fen_timeout;
+  cl_vec_t                      snp_fen_credit_timeout;
+  line_t                        snp_fen_line            [N_CLUSTERS];
   cl_vec_t                      trk_fen_timeout;
+  line_t                        trk_fen_timeout_line    [N_CLUSTERS];
   cl_vec_t                      rsp_fen_timeout;
+  line_t                        rsp_fen_line            [N_CLUSTERS];
+  line_t                        rsp_fen_line_in         [N_CLUSTERS];
   cl_vec_t                      rsp_fen_unique_dirty;
   cl_vec_t                      trk_fen_busy;
   cl_vec_t                      trk_fen_own_busy;
@@ -84,6 +89,8 @@ module tb_cghn_fence;
   dat_flit_t                    hn_cl_dat_flit          [N_CLUSTERS];
   cl_vec_t                      rsp_unit_timeout;
   cl_vec_t                      rsp_unit_unique_dirty;
+  line_t                        rsp_unit_line           [N_CLUSTERS];
+  line_t                        trk_rsp_entry_line      [ TRK_DEPTH];
 
   cghn_fence u_dut (
       .clk                    (clk),
@@ -98,8 +105,12 @@ module tb_cghn_fence;
       .fen_all_tick           (fen_all_tick),
       .reg_all_timeout        (reg_all_timeout),
       .snp_fen_timeout        (snp_fen_timeout),
+      .snp_fen_credit_timeout (snp_fen_credit_timeout),
+      .snp_fen_line           (snp_fen_line),
       .trk_fen_timeout        (trk_fen_timeout),
+      .trk_fen_timeout_line   (trk_fen_timeout_line),
       .rsp_fen_timeout        (rsp_fen_timeout),
+      .rsp_fen_line           (rsp_fen_line_in),
       .rsp_fen_unique_dirty   (rsp_fen_unique_dirty | rsp_unit_unique_dirty),
       .trk_fen_busy           (trk_fen_busy),
       .trk_fen_own_busy       (trk_fen_own_busy),
@@ -147,6 +158,7 @@ module tb_cghn_fence;
       .rsp_ing_err_ready     (rsp_ing_err_ready),
       .rsp_fen_err_pending   (rsp_unit_err_pending),
       .rsp_trk_sent          (rsp_trk_sent),
+      .trk_rsp_entry_line    (trk_rsp_entry_line),
       .rsp_ing_rsp_free_valid(rsp_ing_rsp_free_valid),
       .rsp_ing_rsp_free_txn  (rsp_ing_rsp_free_txn),
       .rsp_ing_dat_free_valid(rsp_ing_dat_free_valid),
@@ -168,8 +180,23 @@ module tb_cghn_fence;
       .fen_all_fenced        (fen_all_fenced),
       .fen_all_tick          (fen_all_tick),
       .rsp_fen_timeout       (rsp_unit_timeout),
-      .rsp_fen_unique_dirty  (rsp_unit_unique_dirty)
+      .rsp_fen_unique_dirty  (rsp_unit_unique_dirty),
+      .rsp_fen_line          (rsp_unit_line)
   );
+
+  // The response unit gives the line of its own UD grants
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      rsp_fen_line_in[c] = rsp_unit_unique_dirty[c] ? rsp_unit_line[c] : rsp_fen_line[c];
+    end
+  end
+
+  // Tracker entry lines seen by the response unit
+  always_comb begin
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      trk_rsp_entry_line[i] = line_t'(32'h0005_0000 + i);
+    end
+  end
 
   // ==========================================================================
   // Clock, reset and walk model
@@ -326,6 +353,56 @@ module tb_cghn_fence;
     @(negedge clk);
   endtask
 
+  // Checks the head of the log and pops it
+  task automatic expect_entry(input synd_src_e src, input int c, input logic [11:0] ident,
+                              input line_t line, input string what);
+    if (!fen_reg_synd_valid) begin
+      fail($sformatf("%s: no log entry", what));
+      return;
+    end
+    if (fen_reg_synd.src != src || fen_reg_synd.err != ERR_NONE
+        || fen_reg_synd.cluster != 4'(c) || fen_reg_synd.ident != ident
+        || fen_reg_synd.line != 32'(line)) begin
+      fail($sformatf(
+           "%s: entry src %0d err %0d cluster %0d ident %h line %h, expected %0d 0 %0d %h %h",
+           what,
+           fen_reg_synd.src,
+           fen_reg_synd.err,
+           fen_reg_synd.cluster,
+           fen_reg_synd.ident,
+           fen_reg_synd.line,
+           src,
+           c,
+           ident,
+           line
+           ));
+    end
+    reg_fen_synd_pop = 1'b1;
+    @(negedge clk);
+    reg_fen_synd_pop = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic join_cluster(input int c);
+    cl_hn_coh_req[c] = 1'b0;
+    cycles(2);
+    cl_hn_coh_req[c] = 1'b1;
+    cycles(REQ_CREDITS + 3);
+    expect_state(c, COH_JOINED, "join for a log case");
+  endtask
+
+  // Unfences a fenced cluster through its reset and joins it again
+  task automatic unfence_after_reset(input int c);
+    wait_walk_done();
+    cl_hn_coh_req[c] = 1'b0;
+    cycles(2);
+    unfence(c);
+    expect_state(c, COH_IDLE, "unfence for a log case");
+    cl_hn_coh_req[c] = 1'b1;
+    cycles(REQ_CREDITS + 3);
+    expect_state(c, COH_JOINED, "rejoin for a log case");
+  endtask
+
   task automatic push_synd(input int n);
     for (int i = 0; i < n; i++) begin
       ing_fen_synd_valid = 1'b1;
@@ -349,19 +426,25 @@ module tb_cghn_fence;
 
   initial begin
     void'($urandom(SEED));
-    errors                  = 0;
-    fence_events            = 0;
-    ticks                   = 0;
-    walk_ops                = 0;
-    walk_poison             = 1'b0;
-    walk_mask               = '0;
-    walk_order_ok           = 1'b1;
-    cl_hn_coh_req           = '1;
-    sf_all_init_done        = 1'b0;
-    reg_all_timeout         = 16'(TIMEOUT_RESET);
-    snp_fen_timeout         = '0;
-    trk_fen_timeout         = '0;
-    rsp_fen_timeout         = '0;
+    errors                 = 0;
+    fence_events           = 0;
+    ticks                  = 0;
+    walk_ops               = 0;
+    walk_poison            = 1'b0;
+    walk_mask              = '0;
+    walk_order_ok          = 1'b1;
+    cl_hn_coh_req          = '1;
+    sf_all_init_done       = 1'b0;
+    reg_all_timeout        = 16'(TIMEOUT_RESET);
+    snp_fen_timeout        = '0;
+    snp_fen_credit_timeout = '0;
+    trk_fen_timeout        = '0;
+    rsp_fen_timeout        = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      snp_fen_line[c]         = line_t'(32'h0001_0000 + c);
+      trk_fen_timeout_line[c] = line_t'(32'h0002_0000 + c);
+      rsp_fen_line[c]         = line_t'(32'h0003_0000 + c);
+    end
     rsp_fen_unique_dirty    = '0;
     trk_fen_busy            = '0;
     trk_fen_own_busy        = '0;
@@ -464,21 +547,8 @@ module tb_cghn_fence;
       fail("fence: no fence event");
     end
     cycles(4);
-    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_TIMEOUT || fen_reg_synd.cluster != 4'd1
-        || fen_reg_synd.ident != 12'b100) begin
-      fail("fence: no timeout syndrome");
-    end
-    reg_fen_synd_pop = 1'b1;
-    @(negedge clk);
-    reg_fen_synd_pop = 1'b0;
-    @(negedge clk);
-    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_FENCE || fen_reg_synd.cluster != 4'd1
-        || fen_reg_synd.ident != 12'b100) begin
-      fail("fence: no fence syndrome");
-    end
-    reg_fen_synd_pop = 1'b1;
-    @(negedge clk);
-    reg_fen_synd_pop = 1'b0;
+    expect_entry(SYN_TIMEOUT, 1, 12'h004, line_t'(32'h0003_0001), "fence: timeout entry");
+    expect_entry(SYN_FENCE, 1, 12'h004, line_t'(32'h0003_0001), "fence: fence entry");
 
     // Unfence before the cluster was reset is refused
     wait_walk_done();
@@ -569,6 +639,7 @@ module tb_cghn_fence;
     cycles(4);
     for (int i = 0; i < 2; i++) begin
       if (!fen_reg_synd_valid || fen_reg_synd.cluster != 4'd0 || fen_reg_synd.ident != 12'b100
+          || fen_reg_synd.line != 32'h0003_0000
           || fen_reg_synd.src != ((i == 0) ? SYN_TIMEOUT : SYN_FENCE)) begin
         fail($sformatf("fence with an error response owed: log entry %0d wrong", i));
       end
@@ -594,14 +665,8 @@ module tb_cghn_fence;
     rsp_fen_unique_dirty[1] = 1'b0;
     expect_state(1, COH_FENCED, "UD grant in the cycle coh_req falls");
     cycles(4);
-    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_FENCE || fen_reg_synd.cluster != 4'd1
-        || fen_reg_synd.ident != 12'b1000) begin
-      fail("UD grant in the cycle coh_req falls: no fence entry of its own");
-    end
-    reg_fen_synd_pop = 1'b1;
-    @(negedge clk);
-    reg_fen_synd_pop = 1'b0;
-    @(negedge clk);
+    expect_entry(SYN_FENCE, 1, 12'h008, line_t'(32'h0003_0001),
+                 "UD grant in the cycle coh_req falls");
     if (fen_reg_synd_valid) begin
       fail("UD grant in the cycle coh_req falls: a second log entry");
     end
@@ -626,10 +691,7 @@ module tb_cghn_fence;
     trk_fen_busy[0]     = 1'b0;
     trk_fen_own_busy[0] = 1'b0;
     cycles(4);
-    if (!fen_reg_synd_valid || fen_reg_synd.src != SYN_FENCE || fen_reg_synd.cluster != 4'd0
-        || fen_reg_synd.ident != 12'b1000) begin
-      fail("UD grant during the leave: no fence entry");
-    end
+    expect_entry(SYN_FENCE, 0, 12'h008, line_t'(32'h0003_0000), "UD grant during the leave");
 
     // A leave with nothing else to wait for keeps coh_ack until its walk
     // has passed every set
@@ -678,6 +740,61 @@ module tb_cghn_fence;
     end
     trk_fen_busy[0]     = 1'b0;
     trk_fen_own_busy[0] = 1'b0;
+
+    // Log fields of each cause
+    cycles(4);
+    expect_entry(SYN_FENCE, 0, 12'h008, line_t'(32'h0005_0003), "Comp UD during the leave");
+    if (fen_reg_synd_valid) begin
+      fail("Comp UD during the leave: a second log entry");
+    end
+
+    // A snoop answer timeout makes the fence entry alone
+    join_cluster(2);
+    snp_fen_timeout[2] = 1'b1;
+    @(negedge clk);
+    snp_fen_timeout[2] = 1'b0;
+    snp_fen_line[2]    = '0;
+    cycles(4);
+    expect_entry(SYN_FENCE, 2, 12'h001, line_t'(32'h0001_0002), "snoop answer timeout");
+    if (fen_reg_synd_valid) begin
+      fail("snoop answer timeout: a second log entry");
+    end
+
+    // A snoop that waits for a SNP credit is a downstream-credit wait
+    join_cluster(3);
+    snp_fen_credit_timeout[3] = 1'b1;
+    @(negedge clk);
+    snp_fen_credit_timeout[3] = 1'b0;
+    expect_state(3, COH_FENCED, "snoop credit timeout");
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 3, 12'h004, line_t'(32'h0001_0003), "snoop credit: timeout entry");
+    expect_entry(SYN_FENCE, 3, 12'h004, line_t'(32'h0001_0003), "snoop credit: fence entry");
+
+    // CompAck or write data, together with a snoop answer in one cycle
+    join_cluster(4);
+    trk_fen_timeout[4] = 1'b1;
+    snp_fen_timeout[4] = 1'b1;
+    @(negedge clk);
+    trk_fen_timeout[4] = 1'b0;
+    snp_fen_timeout[4] = 1'b0;
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 4, 12'h003, line_t'(32'h0001_0004), "two waits: timeout entry");
+    expect_entry(SYN_FENCE, 4, 12'h003, line_t'(32'h0001_0004), "two waits: fence entry");
+
+    // Two clusters fenced in one cycle each keep their own line
+    join_cluster(5);
+    unfence_after_reset(2);
+    trk_fen_timeout[5] = 1'b1;
+    trk_fen_timeout[2] = 1'b1;
+    @(negedge clk);
+    trk_fen_timeout = '0;
+    trk_fen_timeout_line[2] = '0;
+    trk_fen_timeout_line[5] = '0;
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 2, 12'h002, line_t'(32'h0002_0002), "two clusters: cluster 2");
+    expect_entry(SYN_TIMEOUT, 5, 12'h002, line_t'(32'h0002_0005), "two clusters: cluster 5");
+    expect_entry(SYN_FENCE, 2, 12'h002, line_t'(32'h0002_0002), "two clusters: fence 2");
+    expect_entry(SYN_FENCE, 5, 12'h002, line_t'(32'h0002_0005), "two clusters: fence 5");
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_fence: %0d errors", errors);

@@ -48,6 +48,8 @@ module tb_cghn_snoop;
   cl_vec_t              fen_all_fenced;
   logic                 fen_all_tick;
   cl_vec_t              snp_fen_timeout;
+  cl_vec_t              snp_fen_credit_timeout;
+  line_t                snp_fen_line           [N_CLUSTERS];
   cl_vec_t              snp_fen_busy;
   logic                 snp_fen_synd_valid;
   synd_t                snp_fen_synd;
@@ -74,34 +76,36 @@ module tb_cghn_snoop;
   // ==========================================================================
 
   cghn_snoop u_snoop (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .soc_hn_instance     (INSTANCE),
-      .trk_snp_req_valid   (trk_snp_req_valid),
-      .trk_snp_req         (trk_snp_req),
-      .snp_trk_req_ready   (snp_trk_req_ready),
-      .scr_snp_req_valid   (scr_snp_req_valid),
-      .scr_snp_req         (scr_snp_req),
-      .snp_scr_req_ready   (snp_scr_req_ready),
-      .hn_cl_snp_valid     (hn_cl_snp_valid),
-      .hn_cl_snp_flit      (hn_cl_snp_flit),
-      .cl_hn_snp_credit    (cl_hn_snp_credit),
-      .ing_snp_srsp_valid  (ing_snp_srsp_valid),
-      .ing_snp_srsp        (ing_snp_srsp),
-      .snp_trk_result_valid(snp_trk_result_valid),
-      .snp_trk_result      (snp_trk_result),
-      .snp_scr_result_valid(snp_scr_result_valid),
-      .snp_scr_result      (snp_scr_result),
-      .fen_all_active      (fen_all_active),
-      .fen_all_ack_next    (fen_all_active),
-      .fen_all_join        (fen_all_join),
-      .fen_all_fenced      (fen_all_fenced),
-      .fen_all_tick        (fen_all_tick),
-      .snp_fen_timeout     (snp_fen_timeout),
-      .snp_fen_busy        (snp_fen_busy),
-      .snp_fen_synd_valid  (snp_fen_synd_valid),
-      .snp_fen_synd        (snp_fen_synd),
-      .fen_snp_synd_ready  (fen_snp_synd_ready)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .soc_hn_instance       (INSTANCE),
+      .trk_snp_req_valid     (trk_snp_req_valid),
+      .trk_snp_req           (trk_snp_req),
+      .snp_trk_req_ready     (snp_trk_req_ready),
+      .scr_snp_req_valid     (scr_snp_req_valid),
+      .scr_snp_req           (scr_snp_req),
+      .snp_scr_req_ready     (snp_scr_req_ready),
+      .hn_cl_snp_valid       (hn_cl_snp_valid),
+      .hn_cl_snp_flit        (hn_cl_snp_flit),
+      .cl_hn_snp_credit      (cl_hn_snp_credit),
+      .ing_snp_srsp_valid    (ing_snp_srsp_valid),
+      .ing_snp_srsp          (ing_snp_srsp),
+      .snp_trk_result_valid  (snp_trk_result_valid),
+      .snp_trk_result        (snp_trk_result),
+      .snp_scr_result_valid  (snp_scr_result_valid),
+      .snp_scr_result        (snp_scr_result),
+      .fen_all_active        (fen_all_active),
+      .fen_all_ack_next      (fen_all_active),
+      .fen_all_join          (fen_all_join),
+      .fen_all_fenced        (fen_all_fenced),
+      .fen_all_tick          (fen_all_tick),
+      .snp_fen_timeout       (snp_fen_timeout),
+      .snp_fen_credit_timeout(snp_fen_credit_timeout),
+      .snp_fen_line          (snp_fen_line),
+      .snp_fen_busy          (snp_fen_busy),
+      .snp_fen_synd_valid    (snp_fen_synd_valid),
+      .snp_fen_synd          (snp_fen_synd),
+      .fen_snp_synd_ready    (fen_snp_synd_ready)
   );
 
   cghn_scrub u_scrub (
@@ -155,6 +159,7 @@ module tb_cghn_snoop;
   snp_result_t          scr_results           [         $];
   synd_t                synd_log              [         $];
   cl_vec_t              timeout_log           [         $];
+  cl_vec_t              credit_timeout_log    [         $];
   set_t                 probe_log             [         $];
   scrub_update_t        clear_log             [         $];
   trk_t                 done_log              [         $];
@@ -269,6 +274,9 @@ module tb_cghn_snoop;
       if (snp_fen_timeout != '0) begin
         timeout_log.push_back(snp_fen_timeout);
       end
+      if (snp_fen_credit_timeout != '0) begin
+        credit_timeout_log.push_back(snp_fen_credit_timeout);
+      end
       if (scr_trk_probe_valid && trk_scr_probe_ready) begin
         probe_log.push_back(scr_trk_probe_set);
         answer_due <= cycle + 2;
@@ -305,7 +313,8 @@ module tb_cghn_snoop;
       end
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        if (!fen_all_active[c] || fen_all_fenced[c] || snp_fen_timeout[c]) begin
+        if (!fen_all_active[c] || fen_all_fenced[c] || snp_fen_timeout[c]
+            || snp_fen_credit_timeout[c]) begin
           busy_unchecked[c] = 1'b1;
           snoops_open[c].delete();
         end else if (fen_all_join[c]) begin
@@ -1012,6 +1021,7 @@ module tb_cghn_snoop;
       fail("no single timeout pulse for cluster 5 at the eighth tick");
     end
     timeout_log.delete();
+    expect_fen_line(5, line);
     expect_synd(SYN_TIMEOUT, 5, 6'd40, 3'd6, 1'b1, 32'(line));
     expect_result(6'd40, 6'b11_0000, '0, 6'b10_0000);
 
@@ -1030,6 +1040,45 @@ module tb_cghn_snoop;
     pulse_tick();
     step(5);
     expect_quiet("timeout");
+  endtask
+
+  task automatic expect_fen_line(int cluster, line_t line);
+    if (snp_fen_line[cluster] !== line) begin
+      fail($sformatf(
+           "fence line of cluster %0d is %h, expected %h", cluster, snp_fen_line[cluster], line));
+    end
+  endtask
+
+  // Two clusters whose snoops expire in one tick each name their own snoop
+  task automatic test_timeout_two();
+    line_t line_a;
+    line_t line_b;
+    line_a = 32'h0000_1480;
+    line_b = 32'h0000_14c0;
+    trk_request(6'd44, 3'd2, SNP_INVALID, line_a, 6'b00_1000);
+    trk_request(6'd45, 3'd3, SNP_SHARED, line_b, 6'b01_0000);
+    expect_snoop(3, 6'd44, 3'd2, SNP_INVALID, line_a);
+    expect_snoop(4, 6'd45, 3'd3, SNP_SHARED, line_b);
+    for (int tick = 0; tick < 8; tick++) begin
+      pulse_tick();
+    end
+    step(3);
+    if (timeout_log.size() != 1 || timeout_log[0] !== 6'b01_1000) begin
+      fail("no single timeout pulse for clusters 3 and 4");
+    end
+    timeout_log.delete();
+    expect_fen_line(3, line_a);
+    expect_fen_line(4, line_b);
+    step(10);
+    if (synd_log.size() == 2 && int'(synd_log[0].cluster) == 4) begin
+      synd_log.push_back(synd_log.pop_front());
+    end
+    expect_synd(SYN_TIMEOUT, 3, 6'd44, 3'd2, 1'b1, 32'(line_a));
+    expect_synd(SYN_TIMEOUT, 4, 6'd45, 3'd3, 1'b1, 32'(line_b));
+    expect_result(6'd44, 6'b00_1000, '0, 6'b00_1000);
+    expect_result(6'd45, 6'b01_0000, '0, 6'b01_0000);
+    step(5);
+    expect_quiet("two timeouts");
   endtask
 
   task automatic test_fence();
@@ -1203,16 +1252,27 @@ module tb_cghn_snoop;
       pulse_tick();
     end
     step(3);
-    if (timeout_log.size() != 0) begin
+    if (credit_timeout_log.size() != 0) begin
       fail("unsent snoop timed out before the eighth tick");
     end
     pulse_tick();
     step(3);
-    if (timeout_log.size() != 1 || timeout_log[0] !== 6'b00_0010) begin
-      fail("no single timeout pulse for cluster 1 at the eighth tick");
+    if (credit_timeout_log.size() != 1 || credit_timeout_log[0] !== 6'b00_0010) begin
+      fail("no single credit timeout pulse for cluster 1 at the eighth tick");
     end
-    timeout_log.delete();
-    expect_synd(SYN_TIMEOUT, 1, 6'd51, 3'd1, 1'b1, 32'(line));
+    credit_timeout_log.delete();
+    if (timeout_log.size() != 0) begin
+      fail($sformatf("credit wait raised a snoop answer timeout, pulse %b", timeout_log[0]));
+      timeout_log.delete();
+    end
+    expect_fen_line(1, line);
+
+    // A credit wait is logged by the fence unit, not here
+    step(10);
+    if (synd_log.size() != 0) begin
+      fail($sformatf("credit wait logged by the snoop engine, source %0d", synd_log[0].src));
+      synd_log.delete();
+    end
 
     // The fence that follows completes the snoop, and it never leaves
     step(3);
@@ -1248,9 +1308,10 @@ module tb_cghn_snoop;
     while (trk_results.size() < 56 && cycle - start < 3000) begin
       step();
     end
-    if (timeout_log.size() != 0) begin
-      fail($sformatf("slow cluster timed out, pulse %b", timeout_log[0]));
+    if (timeout_log.size() != 0 || credit_timeout_log.size() != 0) begin
+      fail("slow cluster timed out");
       timeout_log.delete();
+      credit_timeout_log.delete();
     end
     for (int i = 0; i < 56; i++) begin
       expect_result(trk_t'(i), 6'b00_0100, '0, '0);
@@ -1286,6 +1347,7 @@ module tb_cghn_snoop;
     trk_result_cycle.delete();
     synd_log.delete();
     timeout_log.delete();
+    credit_timeout_log.delete();
     rst_n = 1'b1;
     step(2);
 
@@ -1580,6 +1642,7 @@ module tb_cghn_snoop;
     test_bad();
     test_rule();
     test_timeout();
+    test_timeout_two();
     test_fence();
     test_per_target();
     test_unsent_fence();
