@@ -772,20 +772,37 @@ module cghn_tracker
     end
   end
 
-  // Line of one timed-out wait of each cluster, for its fence entry
+  // Line of one timed-out wait of each cluster, for its fence entry. The
+  // timeouts are registered first, because a wait's end depends on the fence
+  // state late in the cycle. The line is selected in the cycle of
+  // trk_fen_timeout, while the entry still holds it.
+  trk_vec_t entry_timeout_q;
+  cl_t      entry_timeout_cluster_q[TRK_DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_timeout_q <= '0;
+    end else begin
+      entry_timeout_q <= entry_timeout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_timeout_cluster_q <= entry_timeout_cluster;
+  end
+
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_timeout_line
     trk_vec_t timeout_here;
     trk_vec_t timeout_first;
-    line_t    timeout_line;
     // The line is selected by the one-hot pick alone.
     /* verilator lint_off UNUSEDSIGNAL */
-    (* unused *)logic timeout_found;
-    (* unused *)trk_t timeout_index;
+    (* unused *) logic timeout_found;
+    (* unused *) trk_t timeout_index;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
       for (int i = 0; i < TRK_DEPTH; i++) begin
-        timeout_here[i] = entry_timeout[i] && (entry_timeout_cluster[i] == cl_t'(c));
+        timeout_here[i] = entry_timeout_q[i] && (entry_timeout_cluster_q[i] == cl_t'(c));
       end
     end
 
@@ -799,17 +816,11 @@ module cghn_tracker
     );
 
     always_comb begin
-      timeout_line = '0;
+      trk_fen_timeout_line[c] = '0;
       for (int i = 0; i < TRK_DEPTH; i++) begin
         if (timeout_first[i]) begin
-          timeout_line = timeout_line | entry_line[i];
+          trk_fen_timeout_line[c] = trk_fen_timeout_line[c] | entry_line[i];
         end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (timeout_d[c]) begin
-        trk_fen_timeout_line[c] <= timeout_line;
       end
     end
   end
