@@ -16,6 +16,7 @@ module cghn_fen_coh
     input  logic       fen_walk_done,
     input  logic       reg_fen_unfence,
     output coh_state_e fen_state_q,
+    output logic       fen_fenced_q,
     output logic       hn_cl_coh_ack,
     output logic       fen_ack_next,
     output logic       fen_all_join,
@@ -86,6 +87,16 @@ module cghn_fen_coh
       fen_state_q <= COH_RESET_FENCED;
     end else begin
       fen_state_q <= state_d;
+    end
+  end
+
+  // The fenced flag has a flop of its own, because it fans out to every
+  // tracker and snoop entry at the start of the tracker's longest path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fen_fenced_q <= 1'b1;
+    end else begin
+      fen_fenced_q <= (state_d == COH_FENCED) || (state_d == COH_RESET_FENCED);
     end
   end
 

@@ -95,6 +95,7 @@ module cghn_fence
         .fen_walk_done   (walk_done[c]),
         .reg_fen_unfence (reg_fen_unfence_valid && (reg_fen_unfence_cluster == cl_t'(c))),
         .fen_state_q     (fen_reg_coh_state[c]),
+        .fen_fenced_q    (fen_all_fenced[c]),
         .hn_cl_coh_ack   (hn_cl_coh_ack[c]),
         .fen_ack_next    (fen_all_ack_next[c]),
         .fen_all_join    (fen_all_join[c]),
@@ -102,9 +103,6 @@ module cghn_fence
         .fen_leaving     (leaving[c]),
         .fen_fence_start (fence_start[c])
     );
-
-    assign fen_all_fenced[c] = (fen_reg_coh_state[c] == COH_FENCED)
-                            || (fen_reg_coh_state[c] == COH_RESET_FENCED);
   end
 
   assign fen_all_active      = hn_cl_coh_ack;
