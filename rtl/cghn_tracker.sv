@@ -53,6 +53,7 @@ module cghn_tracker
     output rsp_req_t                    trk_rsp_req,
     input  cl_vec_t                     rsp_trk_req_ready,
     input  trk_vec_t                    rsp_trk_sent,
+    output line_t                       trk_rsp_entry_line         [ TRK_DEPTH],
     input  cl_vec_t                     fen_all_active,
     input  cl_vec_t                     fen_all_fenced,
     input  logic                        fen_all_tick,
@@ -62,6 +63,7 @@ module cghn_tracker
     output cl_vec_t                     trk_fen_busy,
     output cl_vec_t                     trk_fen_own_busy,
     output cl_vec_t                     trk_fen_timeout,
+    output line_t                       trk_fen_timeout_line       [N_CLUSTERS],
     input  logic                        scr_trk_probe_valid,
     input  set_t                        scr_trk_probe_set,
     output logic                        trk_scr_probe_ready,
@@ -610,6 +612,7 @@ module cghn_tracker
 
   cl_vec_t bad_ack_q;
   trk_t    bad_ack_idx_q [N_CLUSTERS];
+  line_t   bad_ack_line_q[N_CLUSTERS];
   cl_vec_t bad_wdat_q;
   trk_t    bad_wdat_idx_q[N_CLUSTERS];
   cl_vec_t bad_ack_take;
@@ -632,6 +635,14 @@ module cghn_tracker
       end else if (bad_ack_take[c] || (ack_bad && !bad_ack_q[c])) begin
         bad_ack_q[c]     <= ack_bad && !bad_ack_q[c];
         bad_ack_idx_q[c] <= ing_trk_ack_idx[c];
+      end
+    end
+
+    // The line of the CompAck's entry as the flit arrives, 0 if it is free
+    always_ff @(posedge clk) begin
+      if (ack_bad && !bad_ack_q[c]) begin
+        bad_ack_line_q[c] <= (entry_phase[ing_trk_ack_idx[c]] == PH_FREE) ? '0
+                           : entry_line[ing_trk_ack_idx[c]];
       end
     end
 
@@ -668,7 +679,7 @@ module cghn_tracker
           cluster: SYND_CL_W'(c),
           ident: SYND_IDENT_W'(bad_ack_idx_q[c]),
           rsvd: '0,
-          line: 32'(entry_line[bad_ack_idx_q[c]])
+          line: 32'(bad_ack_line_q[c])
       };
       synd_want[TRK_DEPTH+N_CLUSTERS+c] = bad_wdat_q[c];
       synd_payload[TRK_DEPTH+N_CLUSTERS+c] = synd_t'{
@@ -760,5 +771,61 @@ module cghn_tracker
       trk_fen_timeout <= timeout_d;
     end
   end
+
+  // Line of one timed-out wait of each cluster, for its fence entry. The
+  // timeouts are registered first, because a wait's end depends on the fence
+  // state late in the cycle. The line is selected in the cycle of
+  // trk_fen_timeout, while the entry still holds it.
+  trk_vec_t entry_timeout_q;
+  cl_t      entry_timeout_cluster_q[TRK_DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_timeout_q <= '0;
+    end else begin
+      entry_timeout_q <= entry_timeout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_timeout_cluster_q <= entry_timeout_cluster;
+  end
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_timeout_line
+    trk_vec_t timeout_here;
+    trk_vec_t timeout_first;
+    // The line is selected by the one-hot pick alone.
+    /* verilator lint_off UNUSEDSIGNAL */
+    (* unused *) logic timeout_found;
+    (* unused *) trk_t timeout_index;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      for (int i = 0; i < TRK_DEPTH; i++) begin
+        timeout_here[i] = entry_timeout_q[i] && (entry_timeout_cluster_q[i] == cl_t'(c));
+      end
+    end
+
+    cghn_first_one_prefix #(
+        .N(TRK_DEPTH)
+    ) u_timeout_pick (
+        .first_vector(timeout_here),
+        .first_found (timeout_found),
+        .first_onehot(timeout_first),
+        .first_index (timeout_index)
+    );
+
+    always_comb begin
+      trk_fen_timeout_line[c] = '0;
+      for (int i = 0; i < TRK_DEPTH; i++) begin
+        if (timeout_first[i]) begin
+          trk_fen_timeout_line[c] = trk_fen_timeout_line[c] | entry_line[i];
+        end
+      end
+    end
+  end
+
+  // Entry lines, for the response unit's fence entries
+  assign trk_rsp_entry_line = entry_line;
 
 endmodule
