@@ -37,7 +37,9 @@ module cghn_scrub
   // Sizes and types
   // ==========================================================================
 
-  // One slot per internal tracker entry, the most scrub transactions live
+  // One slot per internal tracker entry. A scrub takes its slot when it is
+  // spawned into a free entry, and a slot is freed before its entry retires,
+  // so a spawn always finds a free slot and the probe never waits for one.
   localparam int SLOTS = INT_DEPTH;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int CLEAR_BITS = SF_WAYS * N_CLUSTERS;
@@ -162,9 +164,9 @@ module cghn_scrub
   end
 
   // One probe at a time, and only once the previous scrub has sent all of
-  // its queries and a slot is free for the next.
+  // its queries.
   assign probe_start = reg_scr_enable && due_q != '0 && !retry_hold_q && !scr_trk_probe_valid &&
-      !probe_wait_q && send_left_q == '0 && slot_idle != '0;
+      !probe_wait_q && send_left_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -95,6 +95,13 @@ module cghn_scrub_chk
     sf_scr_scrub_valid |-> sf_scr_scrub.set == probe_set_q && !live_q[sf_scr_scrub.trk_idx])
   else $error("cghn_scrub: scrub for another set or a live entry");
 
+  // Every spawn must find a free scrubber slot, because the probe does not
+  // wait for one.
+  assert property (@(posedge clk) disable iff (!rst_n) sf_scr_scrub_valid |-> $countones(
+      live_q
+  ) < INT_DEPTH)
+  else $error("cghn_scrub: scrub spawned with every slot live");
+
   // ==========================================================================
   // Scrub transactions
   // ==========================================================================
