@@ -56,9 +56,13 @@ package cghn_pkg;
   localparam int CL_COUNT_W = $clog2(N_CLUSTERS + 1);
   localparam int WAY_W = $clog2(SF_WAYS);
   localparam int TRK_W = $clog2(TRK_DEPTH);
-  localparam int INT_DEPTH = (TRK_DEPTH / 8 > 2) ? TRK_DEPTH / 8 : 2;
+  // At least four internal entries, two of which may wait on one cluster, so
+  // that a scrub can be spawned while the previous one still waits for its
+  // answers. With fewer, the probe rate falls behind the interval at the
+  // small builds.
+  localparam int INT_DEPTH = (TRK_DEPTH / 8 > 4) ? TRK_DEPTH / 8 : 4;
   localparam int REQ_DEPTH = TRK_DEPTH - INT_DEPTH;
-  localparam int INT_PER_CL = (INT_DEPTH / 4 > 1) ? INT_DEPTH / 4 : 1;
+  localparam int INT_PER_CL = (INT_DEPTH / 4 > 2) ? INT_DEPTH / 4 : 2;
   localparam int TXID_W = 6;
   localparam int DATA_W = 256;
   localparam int BEATS = 2;
