@@ -55,7 +55,7 @@ Name                Value at default             Rule
 ``TRK_W``           6                            clog2(TRK_DEPTH), tracker index width
 ``WAY_W``           3                            clog2(SF_WAYS)
 ``TXID_W``          6                            cluster transaction ID width
-``INT_DEPTH``       8                            TRK_DEPTH/8, at least 2
+``INT_DEPTH``       8                            TRK_DEPTH/8, at least 4
 ``REQ_DEPTH``       56                           TRK_DEPTH minus INT_DEPTH
 ==================  ===========================  ===================================
 

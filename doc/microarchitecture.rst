@@ -273,9 +273,9 @@ entries of 36 bits and 32 equality compares.
 5 Tracker ordering and forward progress
 =======================================
 
-The tracker holds TRK_DEPTH entries. One eighth of them (at least two) are
+The tracker holds TRK_DEPTH entries. One eighth of them (at least four) are
 kept for back-invalidations and scrub queries, and at most a quarter of those
-(at least one) may wait on any one cluster. At admission the hazard CAM
+(at least two) may wait on any one cluster. At admission the hazard CAM
 compares the line with every live entry and the set with every scrub lock. A
 hit puts the new entry at the tail of that line's wait chain, or parks it
 behind the scrub lock. The replay queue beats new requests at admission.
@@ -469,8 +469,10 @@ the entry.
 
 The interval counter runs freely while the scrubber is enabled and makes a
 probe due at the end of every interval. Up to four due probes are kept. A
-probe is issued whenever one is due, no probe is outstanding, the previous
-scrub has sent all of its queries and a slot is free. A probe that the
+probe is issued whenever one is due, no probe is outstanding and the previous
+scrub has sent all of its queries. The scrubber keeps one slot per internal
+entry, and a slot is freed before its entry retires, so a spawned scrub
+always finds one. A probe that the
 snoop filter defers stays due, and the next probe of the same set waits for
 the end of the next interval, so that a set that keeps being deferred takes
 no more than one op slot an interval. The probe rate therefore holds at the
