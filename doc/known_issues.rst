@@ -116,11 +116,18 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        default builds in both simulators. It still counts stopped flits from
        internal signals of the snoop ports and data queues, because no port
        shows a flit that did not leave, so a netlist run cannot count them.
-   * - Fenced requests without a grant at the port
-     - Sections 9.1, 9.3, 9.4 and 13.1 state one outcome for each fault, and
-       the fault tests accept only it. For a fenced requester's request that
-       got no grant at its port, the tests still accept either outcome,
-       because whether the home had decided it is not seen at the ports.
+   * - Fenced requests whose decision the ports do not show
+     - A request of a fenced cluster that had not been decided at the fence
+       is discarded (section 9.4). The reference model checks that outcome
+       where the ports show that the request was still waiting at the
+       fence: behind an unanswered older request of its line from another
+       cluster, for a way of a set whose every way is held by an older read,
+       or for the back-invalidation of its victim. A request that had no
+       such wait seen at the ports, for instance one still in the snoop
+       filter pipeline or in the replay queue at the fence, may have been
+       decided or not, and the model accepts either outcome for it. The
+       16-cycle margin by which an older request of the line must lead is a
+       choice of the model, not a figure of the specification.
    * - Mutant m45 waived
      - The mutant that wakes a parked lookup only when an internal entry of
        its own set retires passes ``tb_cghn_tracker`` and the top-level
@@ -160,16 +167,20 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        several clusters and channels in the same cycles with the log nearly
        empty.
    * - Specification and RTL apart on log contents
-     - A reading of the RTL against sections 9.3 and 13.1 found three places
-       where they differ and no test tells them apart. A cluster short of
-       SNP credits past the limit raises the snoop timeout (fence cause bit
-       8, with the snoop engine's own timeout entry), where section 9.3
-       names a downstream credit wait and section 13.1 gives it bit 10.
-       Word 1 of a fence entry and of the fence unit's timeout entry is 0,
-       where section 13.1 gives the line. A scrub probe also waits for a
-       free scrub slot and a free internal tracker entry, beside the three
-       conditions of the register section. The RTL was not changed while
-       the seed sweep ran on it.
+     - The line of a response that waits for an RSP credit is logged in word
+       1 of the fence unit's entries, but an error response to a refused
+       request has no tracker entry, so a fence for the RSP credit wait of
+       such a response alone logs line 0. A scrub probe also waits for a
+       free internal tracker entry, which the register section does not
+       name. A count made outside the suite at the min build, under the
+       heaviest traffic tried, found no probe waiting for one once the
+       smallest builds kept four internal entries, and ``scrub_rate_busy``
+       holds the rate there (999 sets in 1,000 intervals).
+   * - Snoop timeout index unchecked
+     - ``log_fence_snoop`` checks the source, cluster, error code and line
+       of the snoop engine's timeout entry. The tracker index that it
+       carries was 0 in every run, so the test cannot tell it from a field
+       held at 0.
    * - Protocol model finding without a top-level test
      - Finding 9 of the protocol models (``model_owner_upgrade_fenced``)
        has no top-level test, and
