@@ -24,9 +24,8 @@ module cghn_fen_synd
     input  cl_vec_t   snp_fen_credit_timeout,
     input  line_t     snp_fen_line          [N_CLUSTERS],
     input  cl_vec_t   trk_fen_timeout,
-    input  line_t     trk_fen_timeout_line  [N_CLUSTERS],
+    input  line_t     trk_fen_line          [N_CLUSTERS],
     input  cl_vec_t   rsp_fen_timeout,
-    input  line_t     rsp_fen_line          [N_CLUSTERS],
     input  cl_vec_t   fen_leave_grant,
     input  logic      reg_fen_synd_pop,
     output logic      fen_reg_synd_valid,
@@ -86,18 +85,12 @@ module cghn_fen_synd
     line_t               line_now;
 
     assign credit_now = rsp_fen_timeout[c] || snp_fen_credit_timeout[c];
-    assign cause_now  = {fen_leave_grant[c], credit_now, trk_fen_timeout[c], snp_fen_timeout[c]};
+    assign cause_now = {fen_leave_grant[c], credit_now, trk_fen_timeout[c], snp_fen_timeout[c]};
 
-    // Line of one wait that timed out, or of the UD grant
-    always_comb begin
-      if (snp_fen_timeout[c] || snp_fen_credit_timeout[c]) begin
-        line_now = snp_fen_line[c];
-      end else if (trk_fen_timeout[c]) begin
-        line_now = trk_fen_timeout_line[c];
-      end else begin
-        line_now = rsp_fen_line[c];
-      end
-    end
+    // Line of one wait that timed out, or of the UD grant. The tracker's line
+    // serves the response unit's causes as well.
+    assign line_now = (snp_fen_timeout[c] || snp_fen_credit_timeout[c]) ? snp_fen_line[c]
+                    : trk_fen_line[c];
 
     always_ff @(posedge clk) begin
       if (fen_fence_start[c]) begin

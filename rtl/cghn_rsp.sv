@@ -15,7 +15,6 @@ module cghn_rsp
     output cl_vec_t   rsp_ing_err_ready,
     output cl_vec_t   rsp_fen_err_pending,
     output trk_vec_t  rsp_trk_sent,
-    input  line_t     trk_rsp_entry_line    [ TRK_DEPTH],
     output cl_vec_t   rsp_ing_rsp_free_valid,
     output txid_t     rsp_ing_rsp_free_txn  [N_CLUSTERS],
     output cl_vec_t   rsp_ing_dat_free_valid,
@@ -38,7 +37,8 @@ module cghn_rsp
     input  logic      fen_all_tick,
     output cl_vec_t   rsp_fen_timeout,
     output cl_vec_t   rsp_fen_unique_dirty,
-    output line_t     rsp_fen_line          [N_CLUSTERS]
+    output cl_vec_t   rsp_trk_line_valid,
+    output trk_t      rsp_trk_line_idx      [N_CLUSTERS]
 );
 
   localparam int unsigned RSP_QUEUE_DEPTH = 4;
@@ -166,28 +166,28 @@ module cghn_rsp
   // Fence entry lines
   // ==========================================================================
 
-  // The line of a UD grant at the port, or else of a response that waits
-  // for a credit. Only a refused request's error response has no line.
+  // The tracker entry of a UD grant at the port, or else of a response that
+  // waits for a credit. The tracker reads its line in the same cycle. Only a
+  // refused request's error response has no entry.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
     logic line_known;
-    trk_t line_idx;
 
     always_comb begin
       line_known = 1'b1;
       if (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
           && (hn_cl_rsp_flit[c].grant == GRANT_UD)) begin
-        line_idx = hn_cl_rsp_flit[c].trk_idx;
+        rsp_trk_line_idx[c] = hn_cl_rsp_flit[c].trk_idx;
       end else if (hn_cl_dat_valid[c] && (hn_cl_dat_flit[c].grant == GRANT_UD)) begin
-        line_idx = hn_cl_dat_flit[c].trk_idx;
+        rsp_trk_line_idx[c] = hn_cl_dat_flit[c].trk_idx;
       end else if (datq_timeout[c]) begin
-        line_idx = datq_wait_idx[c];
+        rsp_trk_line_idx[c] = datq_wait_idx[c];
       end else begin
-        line_idx   = rspq_wait_idx[c];
-        line_known = rspq_wait_trk[c];
+        rsp_trk_line_idx[c] = rspq_wait_idx[c];
+        line_known          = rspq_wait_trk[c];
       end
     end
 
-    assign rsp_fen_line[c] = line_known ? trk_rsp_entry_line[line_idx] : '0;
+    assign rsp_trk_line_valid[c] = line_known && (rsp_fen_timeout[c] || rsp_fen_unique_dirty[c]);
   end
 
   // ==========================================================================

@@ -155,8 +155,7 @@ module cghn_top
   cl_vec_t                         rsp_fen_err_pending;
   cl_vec_t                         rsp_fen_unique_dirty;
   cl_vec_t                         trk_fen_timeout;
-  line_t                           trk_fen_timeout_line       [N_CLUSTERS];
-  line_t                           trk_rsp_entry_line         [ TRK_DEPTH];
+  line_t                           trk_fen_line               [N_CLUSTERS];
   logic                            scr_trk_probe_valid;
   set_t                            scr_trk_probe_set;
   logic                            trk_scr_probe_ready;
@@ -221,7 +220,8 @@ module cghn_top
   cl_vec_t                         dbuf_rsp_rd_data_valid;
   data_t                           dbuf_rsp_rd_data           [N_CLUSTERS];
   cl_vec_t                         rsp_fen_timeout;
-  line_t                           rsp_fen_line               [N_CLUSTERS];
+  cl_vec_t                         rsp_trk_line_valid;
+  trk_t                            rsp_trk_line_idx           [N_CLUSTERS];
   logic            [TIMEOUT_W-1:0] reg_all_timeout;
   logic                            reg_fen_unfence_valid;
   cl_t                             reg_fen_unfence_cluster;
@@ -357,7 +357,8 @@ module cghn_top
       .trk_rsp_req (trk_rsp_req),
       .rsp_trk_req_ready (rsp_trk_req_ready),
       .rsp_trk_sent (rsp_trk_sent),
-      .trk_rsp_entry_line (trk_rsp_entry_line),
+      .rsp_trk_line_valid (rsp_trk_line_valid),
+      .rsp_trk_line_idx (rsp_trk_line_idx),
       .fen_all_active (fen_all_active),
       .fen_all_fenced (fen_all_fenced),
       .fen_all_tick (fen_all_tick),
@@ -367,7 +368,7 @@ module cghn_top
       .trk_fen_busy (trk_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),
       .trk_fen_timeout (trk_fen_timeout),
-      .trk_fen_timeout_line (trk_fen_timeout_line),
+      .trk_fen_line (trk_fen_line),
       .scr_trk_probe_valid (scr_trk_probe_valid),
       .scr_trk_probe_set (scr_trk_probe_set),
       .trk_scr_probe_ready (trk_scr_probe_ready),
@@ -571,7 +572,6 @@ module cghn_top
       .rsp_ing_err_ready (rsp_ing_err_ready),
       .rsp_fen_err_pending (rsp_fen_err_pending),
       .rsp_trk_sent (rsp_trk_sent),
-      .trk_rsp_entry_line (trk_rsp_entry_line),
       .rsp_ing_rsp_free_valid (rsp_ing_rsp_free_valid),
       .rsp_ing_rsp_free_txn (rsp_ing_rsp_free_txn),
       .rsp_ing_dat_free_valid (rsp_ing_dat_free_valid),
@@ -594,7 +594,8 @@ module cghn_top
       .fen_all_tick (fen_all_tick),
       .rsp_fen_timeout (rsp_fen_timeout),
       .rsp_fen_unique_dirty (rsp_fen_unique_dirty),
-      .rsp_fen_line (rsp_fen_line)
+      .rsp_trk_line_valid (rsp_trk_line_valid),
+      .rsp_trk_line_idx (rsp_trk_line_idx)
   );
 
   cghn_fence u_fence (
@@ -613,9 +614,8 @@ module cghn_top
       .snp_fen_credit_timeout (snp_fen_credit_timeout),
       .snp_fen_line (snp_fen_line),
       .trk_fen_timeout (trk_fen_timeout),
-      .trk_fen_timeout_line (trk_fen_timeout_line),
+      .trk_fen_line (trk_fen_line),
       .rsp_fen_timeout (rsp_fen_timeout),
-      .rsp_fen_line (rsp_fen_line),
       .rsp_fen_unique_dirty (rsp_fen_unique_dirty),
       .trk_fen_busy (top_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),

@@ -53,7 +53,8 @@ module cghn_tracker
     output rsp_req_t                    trk_rsp_req,
     input  cl_vec_t                     rsp_trk_req_ready,
     input  trk_vec_t                    rsp_trk_sent,
-    output line_t                       trk_rsp_entry_line         [ TRK_DEPTH],
+    input  cl_vec_t                     rsp_trk_line_valid,
+    input  trk_t                        rsp_trk_line_idx           [N_CLUSTERS],
     input  cl_vec_t                     fen_all_active,
     input  cl_vec_t                     fen_all_fenced,
     input  logic                        fen_all_tick,
@@ -63,7 +64,7 @@ module cghn_tracker
     output cl_vec_t                     trk_fen_busy,
     output cl_vec_t                     trk_fen_own_busy,
     output cl_vec_t                     trk_fen_timeout,
-    output line_t                       trk_fen_timeout_line       [N_CLUSTERS],
+    output line_t                       trk_fen_line               [N_CLUSTERS],
     input  logic                        scr_trk_probe_valid,
     input  set_t                        scr_trk_probe_set,
     output logic                        trk_scr_probe_ready,
@@ -772,10 +773,11 @@ module cghn_tracker
     end
   end
 
-  // Line of one timed-out wait of each cluster, for its fence entry. The
-  // timeouts are registered first, because a wait's end depends on the fence
-  // state late in the cycle. The line is selected in the cycle of
-  // trk_fen_timeout, while the entry still holds it.
+  // Line of each cluster's fence entry: one timed-out wait of the tracker,
+  // or else the entry that the response unit names. The timeouts are
+  // registered first, because a wait's end depends on the fence state late in
+  // the cycle. The line is selected in the cycle of trk_fen_timeout or of the
+  // response unit's cause, while the entry still holds it.
   trk_vec_t entry_timeout_q;
   cl_t      entry_timeout_cluster_q[TRK_DEPTH];
 
@@ -791,13 +793,15 @@ module cghn_tracker
     entry_timeout_cluster_q <= entry_timeout_cluster;
   end
 
-  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_timeout_line
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
     trk_vec_t timeout_here;
     trk_vec_t timeout_first;
+    trk_vec_t line_pick;
+    logic     rsp_here;
     // The line is selected by the one-hot pick alone.
     /* verilator lint_off UNUSEDSIGNAL */
-    (* unused *) logic timeout_found;
-    (* unused *) trk_t timeout_index;
+    (* unused *)logic     timeout_found;
+    (* unused *)trk_t     timeout_index;
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
@@ -815,17 +819,25 @@ module cghn_tracker
         .first_index (timeout_index)
     );
 
+    // The response unit's entry joins after the pick, so that its late index
+    // skips the prefix. It yields to a tracker timeout, which keeps the pick
+    // one-hot.
+    assign rsp_here = rsp_trk_line_valid[c] && !trk_fen_timeout[c];
+
     always_comb begin
-      trk_fen_timeout_line[c] = '0;
       for (int i = 0; i < TRK_DEPTH; i++) begin
-        if (timeout_first[i]) begin
-          trk_fen_timeout_line[c] = trk_fen_timeout_line[c] | entry_line[i];
+        line_pick[i] = timeout_first[i] || (rsp_here && (rsp_trk_line_idx[c] == trk_t'(i)));
+      end
+    end
+
+    always_comb begin
+      trk_fen_line[c] = '0;
+      for (int i = 0; i < TRK_DEPTH; i++) begin
+        if (line_pick[i]) begin
+          trk_fen_line[c] = trk_fen_line[c] | entry_line[i];
         end
       end
     end
   end
-
-  // Entry lines, for the response unit's fence entries
-  assign trk_rsp_entry_line = entry_line;
 
 endmodule

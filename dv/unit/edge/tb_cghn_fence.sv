@@ -27,9 +27,9 @@ module tb_cghn_fence;
   line_t                        snp_fen_line            [N_CLUSTERS];
   cl_vec_t                      trk_fen_timeout;
   line_t                        trk_fen_timeout_line    [N_CLUSTERS];
+  line_t                        trk_fen_line            [N_CLUSTERS];
   cl_vec_t                      rsp_fen_timeout;
   line_t                        rsp_fen_line            [N_CLUSTERS];
-  line_t                        rsp_fen_line_in         [N_CLUSTERS];
   cl_vec_t                      rsp_fen_unique_dirty;
   cl_vec_t                      trk_fen_busy;
   cl_vec_t                      trk_fen_own_busy;
@@ -89,7 +89,8 @@ module tb_cghn_fence;
   dat_flit_t                    hn_cl_dat_flit          [N_CLUSTERS];
   cl_vec_t                      rsp_unit_timeout;
   cl_vec_t                      rsp_unit_unique_dirty;
-  line_t                        rsp_unit_line           [N_CLUSTERS];
+  cl_vec_t                      rsp_unit_line_valid;
+  trk_t                         rsp_unit_line_idx       [N_CLUSTERS];
   line_t                        trk_rsp_entry_line      [ TRK_DEPTH];
 
   cghn_fence u_dut (
@@ -108,9 +109,8 @@ module tb_cghn_fence;
       .snp_fen_credit_timeout (snp_fen_credit_timeout),
       .snp_fen_line           (snp_fen_line),
       .trk_fen_timeout        (trk_fen_timeout),
-      .trk_fen_timeout_line   (trk_fen_timeout_line),
+      .trk_fen_line           (trk_fen_line),
       .rsp_fen_timeout        (rsp_fen_timeout),
-      .rsp_fen_line           (rsp_fen_line_in),
       .rsp_fen_unique_dirty   (rsp_fen_unique_dirty | rsp_unit_unique_dirty),
       .trk_fen_busy           (trk_fen_busy),
       .trk_fen_own_busy       (trk_fen_own_busy),
@@ -158,7 +158,6 @@ module tb_cghn_fence;
       .rsp_ing_err_ready     (rsp_ing_err_ready),
       .rsp_fen_err_pending   (rsp_unit_err_pending),
       .rsp_trk_sent          (rsp_trk_sent),
-      .trk_rsp_entry_line    (trk_rsp_entry_line),
       .rsp_ing_rsp_free_valid(rsp_ing_rsp_free_valid),
       .rsp_ing_rsp_free_txn  (rsp_ing_rsp_free_txn),
       .rsp_ing_dat_free_valid(rsp_ing_dat_free_valid),
@@ -181,17 +180,25 @@ module tb_cghn_fence;
       .fen_all_tick          (fen_all_tick),
       .rsp_fen_timeout       (rsp_unit_timeout),
       .rsp_fen_unique_dirty  (rsp_unit_unique_dirty),
-      .rsp_fen_line          (rsp_unit_line)
+      .rsp_trk_line_valid    (rsp_unit_line_valid),
+      .rsp_trk_line_idx      (rsp_unit_line_idx)
   );
 
-  // The response unit gives the line of its own UD grants
+  // Tracker line model: a tracker timeout first, then the entry that the
+  // response unit names for its own UD grants, else the driven line
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin
-      rsp_fen_line_in[c] = rsp_unit_unique_dirty[c] ? rsp_unit_line[c] : rsp_fen_line[c];
+      if (trk_fen_timeout[c]) begin
+        trk_fen_line[c] = trk_fen_timeout_line[c];
+      end else if (rsp_unit_unique_dirty[c] && rsp_unit_line_valid[c]) begin
+        trk_fen_line[c] = trk_rsp_entry_line[rsp_unit_line_idx[c]];
+      end else begin
+        trk_fen_line[c] = rsp_fen_line[c];
+      end
     end
   end
 
-  // Tracker entry lines seen by the response unit
+  // Tracker entry lines
   always_comb begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
       trk_rsp_entry_line[i] = line_t'(32'h0005_0000 + i);

@@ -60,6 +60,8 @@ module tb_cghn_tracker;
   rsp_req_t                    trk_rsp_req;
   cl_vec_t                     rsp_trk_req_ready;
   trk_vec_t                    rsp_trk_sent;
+  cl_vec_t                     rsp_trk_line_valid;
+  trk_t                        rsp_trk_line_idx           [N_CLUSTERS];
   cl_vec_t                     fen_all_active;
   cl_vec_t                     fen_all_fenced;
   logic                        fen_all_tick;
@@ -83,6 +85,14 @@ module tb_cghn_tracker;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // No response unit here
+  always_comb begin
+    rsp_trk_line_valid = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      rsp_trk_line_idx[c] = '0;
+    end
   end
 
   cghn_tracker dut (
@@ -133,6 +143,8 @@ module tb_cghn_tracker;
       .trk_rsp_req                (trk_rsp_req),
       .rsp_trk_req_ready          (rsp_trk_req_ready),
       .rsp_trk_sent               (rsp_trk_sent),
+      .rsp_trk_line_valid         (rsp_trk_line_valid),
+      .rsp_trk_line_idx           (rsp_trk_line_idx),
       .fen_all_active             (fen_all_active),
       .fen_all_fenced             (fen_all_fenced),
       .fen_all_tick               (fen_all_tick),
