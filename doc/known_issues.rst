@@ -228,6 +228,29 @@ named.
 
    * - Item
      - Closed by
+   * - Undecided requests of a fenced cluster
+     - A lookup of a request whose cluster is fenced decides nothing and
+       changes nothing, so a request that waited behind a transaction of its
+       line, for a way or for its victim's back-invalidation is discarded
+       (``undecided_make_invalid``, ``undecided_read_unique``,
+       ``undecided_clean_invalid``, ``undecided_way``,
+       ``undecided_victim``, ``tb_cghn_tracker`` and ``tb_cghn_sf``).
+       ``fault_fatal`` at the min build, seeds 1 and 3, checks the one
+       outcome and passes.
+   * - Fence unit entries without their line, and SNP credit waits logged
+       as snoop waits
+     - Word 1 of the fence unit's timeout and fence entries holds the line
+       of the wait, and a snoop that times out waiting for a SNP credit
+       fences its cluster with bit 10 after a timeout entry
+       (``log_fence_comp_ack``, ``log_fence_snoop``,
+       ``log_fence_snp_credit``, ``log_fence_waits``). A bad CompAck entry
+       takes the line of its tracker entry as the flit arrives, or 0 for a
+       free entry (``log_bad_comp_ack``).
+   * - Scrub probe rate at the smallest builds
+     - A probe no longer waits for a free scrub slot, and the smallest
+       builds keep four internal entries, two of which may wait on one
+       cluster (``scrub_rate_busy`` and ``scrub_rate_traffic`` at the min
+       and default builds).
    * - Snoop syndrome slot cleared by a second event
      - An event that finds its syndrome slot of the snoop engine full is now
        dropped and counted, and the waiting entry is kept. The bound checker
