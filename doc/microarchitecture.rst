@@ -164,6 +164,10 @@ every op there also compares its line with the lines claimed by older ops in
 the write stage and is retried behind the claimer on a match. The same bank
 slot covers the claims that the tracker's hazard CAM does not show yet.
 
+A lookup of a request whose cluster is fenced ends as done in the decide
+stage. It writes nothing, spawns nothing and sends no memory read, and the
+tracker entry retires without a response or update op.
+
 A spawn takes the internal entry that the tracker offers in the decide
 cycle. The tracker allocates that entry at the end of the write stage and
 offers it until then, so the decide stage treats the offer as absent while a
@@ -424,8 +428,10 @@ A target that is fenced or leaves has its pending and unsent bits cleared
 and counts as timed out. Each port ages its credit wait on the fence unit's
 tick while it has a snoop to send and no credit, and restarts the age
 whenever a credit is there. Each entry ages its answer wait once its snoop
-has left to every target. Either age reaching its end raises the cluster's
-timeout, which fences it. An entry whose pending bits are all clear reports
+has left to every target. A credit wait that reaches its end raises the
+cluster's credit timeout and an answer wait its snoop timeout, and either
+fences the cluster. The engine hands the fence unit the line of the snoop
+with each flag, so that the fence entry carries it. An entry whose pending bits are all clear reports
 its merged result. Tracker and scrub results leave on their own outputs,
 one entry a cycle each.
 
