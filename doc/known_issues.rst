@@ -21,10 +21,13 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
    * - Item
      - Reason
    * - Cell count
-     - ``make synth`` counts 276,191 cells at the default build against the
+     - ``make synth`` counts 311,364 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them
-       (microarchitecture section 10). At the max build the memory port's
+       (microarchitecture section 10). The per-cluster picks of the line of
+       a timed-out wait for the fence unit's log entries are part of the
+       growth from 276,191 cells. Synthesis of one RTL varies by some tens
+       of picoseconds and hundreds of cells from run to run. At the max build the memory port's
        read queue (128 entries of 39 bits, 4,992 bits) stays in flops,
        although it is past the 4,096 bits from which a FIFO of one write and
        one read a cycle belongs behind the RAM wrapper. Its head is compared

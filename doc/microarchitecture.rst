@@ -570,23 +570,26 @@ unit are listed as between units. The total is the cell count that
 =========================  =========  ========  ======
 Unit                           Cells     Flops  Macros
 =========================  =========  ========  ======
-Ingress checker               44,577    12,119       0
-Transaction tracker           86,768    11,083       0
-Snoop filter                  13,910     1,651      12
-Snoop engine                  80,175    10,260       0
-Scrubber                       4,306       966       0
-Memory port                   20,394     5,074       0
-Data buffer                    6,014        42       8
-Response return               12,092     3,090       0
-Fence and error control        4,190     1,268       0
-Registers                      2,668       362       0
+Ingress checker               45,062    12,119       0
+Transaction tracker           94,038    11,531       0
+Snoop filter                  14,367     1,666      12
+Snoop engine                  96,334    10,476       0
+Scrubber                       4,360       968       0
+Memory port                   20,392     5,074       0
+Data buffer                    5,965        42       8
+Response return               12,173     3,090       0
+Fence and error control       14,813     1,498       0
+Registers                      2,743       362       0
 Reset synchronizer                 4         2       0
-Between units                  1,093         0       0
-Total                        276,191    45,917      20
+Between units                  1,113         0       0
+Total                        311,364    46,828      20
 =========================  =========  ========  ======
 
 The tracker entries and the snoop engine's entries and send ports take 60%
-of the cells. About half of the ingress flops (6,360 of 12,119) hold the
+of the cells. The per-cluster picks of the line of a timed-out wait, for the
+fence unit's log entries, sit in the tracker and the snoop engine. The
+tracker's picks are counted with the fence unit, whose line registers they
+drive. About half of the ingress flops (6,360 of 12,119) hold the
 clusters' WDAT beat FIFOs, four beats of 265 bits for each cluster. Every
 flop FIFO takes one write and one read a cycle, and the RAM wrappers use
 macros from 4,096 bits on. At the default build the largest FIFO is the
