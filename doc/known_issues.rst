@@ -26,8 +26,8 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        send ports and the per-cluster data queues take most of them
        (microarchitecture section 10). The per-cluster picks of the line of
        a timed-out wait for the fence unit's log entries are part of the
-       growth from 276,191 cells. Synthesis of one RTL varies by some tens
-       of picoseconds and hundreds of cells from run to run. At the max build the memory port's
+       growth from 276,191 cells. Two runs of synthesis on one RTL differed
+       by 45 ps of worst slack and 1,600 cells. At the max build the memory port's
        read queue (128 entries of 39 bits, 4,992 bits) stays in flops,
        although it is past the 4,096 bits from which a FIFO of one write and
        one read a cycle belongs behind the RAM wrapper. Its head is compared
@@ -408,9 +408,8 @@ named.
      - The expiring-entry pick of the snoop engine and the picks of the
        round-robin arbiters over 16 requesters are a prefix OR of log depth,
        proved equal to the increment form, and the timeout entry is selected
-       one-hot. ``make synth`` gave +43.0 ps at the default build, and gives
-       +0.3 ps with the syndrome drop count added, on a path from a
-       cluster's fence state to the tracker's update stage.
+       one-hot, and each cluster's fenced flag has a flop of its own.
+       ``make synth`` gives +36.1 ps at the default build.
    * - Data buffer checker at a fence
      - ``cghn_dbuf_chk`` holds only the memory port to the stall rule,
        because a fence drops a cluster's stalled beat. The senders' checkers
