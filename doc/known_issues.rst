@@ -40,46 +40,6 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        build a run takes about 130,000 cycles and passes the 300 s test limit
        under load, and the default build is covered by the
        ``leave_walk_*`` cases with one placement each.
-   * - Hold repair cost
-     - Setup and hold have their own clock uncertainty in ``syn/cghn.sdc``
-       (50 ps and 10 ps). With an early input bound of 50 ps the layout met
-       hold after 52,568 hold buffers (``make pnr``). The input ports caused
-       them. ``tools/pnr_hold.sh`` ran the layout of the ``make pnr`` netlist
-       on that SDC only up to clock tree synthesis, and
-       ``syn/layout_hold_report.tcl`` read the snapshot before hold repair.
-       At the fast corner 4,416 ends missed hold, by 717.4 ns in all. Of
-       these, 4,414 were on paths from input ports to registers (worst
-       -253.5 ps) and 2 on ``rst_n`` at the reset synchronizer. No path
-       between registers or to an output port missed hold, and only 19
-       register and macro ends lay under the 20 ps repair margin (worst
-       +8.4 ps). The early latency of the block's own clock tree is 262 ps
-       there, and every input path had to make it up from 50 ps. At the slow
-       corner the same snapshot had 3,681 failing ends, all from input
-       ports, by 1,048.4 ns in all (tree latency 426 ps). The margin
-       (``HOLD_SLACK_MARGIN``) does not drive the count. It adds 690 ends
-       that meet hold and 95 ns to what repair has to make up at the fast
-       corner. Hold repair at the clock tree added 40,966 buffers in its two
-       passes (32,825 and 8,141, the first stopped at its buffer limit), and
-       the repair's own report gives counts only. The other 11,602 of the
-       52,568 come from the repair after global routing, which that run
-       does not reach. Counted by the path of
-       least hold slack through each buffer at the fast corner, 37,605 sit
-       on input paths, 3,320 on paths between registers, 27 before macros
-       and 14 on ``rst_n``. The paths between registers share those buffers
-       with input paths, since none of them missed hold before repair.
-       ``syn/cghn.sdc`` now adds the neighbours' clock tree to the early
-       input bound (250 ps, the fast corner's early latency rounded down),
-       because the neighbours launch through a tree like this one. On it
-       ``make pnr`` met hold after 16,927 hold buffers (13,258 at the clock
-       tree, 3,669 after global routing) with 17.9 ps of hold slack at the
-       fast corner and 56.8 ps at the slow one. The same report on the
-       clock tree result of that run puts 12,877 of the 13,258 on input
-       paths. Before that repair its worst end was at -150.0 ps (the
-       repair's report), about the slow corner's -400.0 ps less 250 ps, so
-       the remaining buffers come mostly from the slow corner, whose tree is
-       176 ps later than the 250 ps that the SDC gives. One SDC value cannot
-       follow the corner. An input delay taken from a clock pin of the tree
-       (``set_input_delay -reference_pin``) could, and was not tried.
    * - Throughput with every line read written back
      - The throughput target is met with about two memory writes for every
        five lines read (section 14). When every line read is written back,
@@ -231,6 +191,16 @@ named.
 
    * - Item
      - Closed by
+   * - Port checks against the ideal clock, and hold repair cost
+     - Every port delay counts from the neighbours' clock, taken to reach
+       their registers when this block's clock reaches its own at each
+       corner, so no port check is credited or charged this block's tree on
+       one side alone (interface section 4.1). ``make pnr`` met setup and
+       hold at both corners with 76 hold buffers, and reports input setup
+       and output hold apart (1,093.8 ps and 1,418.9 ps, 83.7 ps and
+       29.0 ps, slow and fast corner). With the port delays on the ideal
+       clock edge and an early input bound of 50 ps, hold repair had added
+       52,568 buffers on input paths.
    * - Undecided requests of a fenced cluster
      - A lookup of a request whose cluster is fenced decides nothing and
        changes nothing, so a request that waited behind a transaction of its

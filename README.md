@@ -127,9 +127,13 @@ poison at a fence, the loss of a write-back queued at a leave, a leave that
 ended with snoop data, a scrub query or an error response owed, the loss
 of dirty data granted to a cluster after its `coh_req` fell, the delay of
 other clusters' snoops by a cluster that keeps its SNP credits back, and
-dropped error responses. Each figure below names the make target that measured it, on
-the present RTL unless the row says otherwise (seed 1 for the
-simulations). `doc/known_issues.rst` lists every miss and open weakness.
+dropped error responses. Since then a request of a fenced cluster that had
+not been decided at the fence is discarded, the fence unit's log entries
+carry the line of the wait, a SNP credit wait fences as a downstream-credit
+wait, the scrub probe rate holds at the smallest builds, and the port delays
+follow the neighbours' clock at both corners. Each figure below names the
+make target that measured it, on the present RTL unless the row says
+otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss and open weakness.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -139,11 +143,13 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
 | Healthy snoop wait beside a cluster short of SNP credits, idle block | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
-| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +0.3 ps | `make synth` |
-| Cells at the default build | | 276,191 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 963.4 ps and 1,402.7 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 56.8 ps and 17.9 ps | `make pnr` |
-| Layout, 16-entry tracker: hold buffers | | 16,927 | `make pnr` |
+| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +36.1 ps | `make synth` |
+| Cells at the default build | | 311,364 | `make synth` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 1,044.4 ps and 1,418.9 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 45.4 ps and 20.6 ps | `make pnr` |
+| Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 1,093.8 ps and 1,418.9 ps | `make pnr` |
+| Layout, 16-entry tracker: output hold slack, slow and fast corner | 0 ps or more | 83.7 ps and 29.0 ps | `make pnr` |
+| Layout, 16-entry tracker: hold buffers | | 76 | `make pnr` |
 | Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
@@ -155,13 +161,19 @@ simulations). `doc/known_issues.rst` lists every miss and open weakness.
 The proof of the synthesized netlist takes the reset synchronizer apart: it
 is proved alone, and the design is proved with it and the RAM macros as
 boxes compared at their pins. The SDC gives setup and hold their own clock
-uncertainty (50 ps and 10 ps) and adds the neighbours' clock tree (250 ps)
-to the early bound of the inputs, so the layout meets hold after 16,927 hold
-buffers. It took 52,568 with an early input bound of 50 ps, and 100,522
-when setup and hold also shared one uncertainty of 50 ps
-(`doc/known_issues.rst`). Both proofs of the run in the table passed within
-a wall budget of 2,400 s (`make pnr LEC_WALL_SECONDS=2400`), and
-`make gates` passed on that netlist.
+uncertainty (50 ps and 10 ps) and counts every port delay from the
+neighbours' clock, which is taken to reach their registers when this
+block's clock reaches its own, at each corner (`doc/interface.rst`, section
+4.1). The layout references the port delays to a clock pin of the block's
+tree, where the clock arrived 379 to 403 ps after the edge at the slow
+corner and 220 to 235 ps at the fast one. Synthesis, which has no tree,
+takes them from a virtual clock at the registers. Both proofs of the run in
+the table passed within a wall budget of 2,400 s
+(`make pnr LEC_WALL_SECONDS=2400`), and `make gates` passed on that
+netlist. The layout's synthesis of the 16-entry tracker build counted
+156,234 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
+for a hold report (`syn/layout_hold_report.tcl`). It is outside the build
+and CI, and was last run at commit 67dd331.
 
 `make regress` on the present RTL passed all 350 runs in Verilator (min 80,
 default 90, mid 90, max 90). In the four-state simulator it did not finish:
