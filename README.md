@@ -173,7 +173,8 @@ the table passed within a wall budget of 2,400 s
 netlist. The layout's synthesis of the 16-entry tracker build counted
 156,234 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
 for a hold report (`syn/layout_hold_report.tcl`). It is outside the build
-and CI, and was last run at commit 67dd331.
+and CI, takes the layout configuration of the commit it is run at, and was
+not run on the present RTL.
 
 `make regress` on the present RTL passed all 350 runs in Verilator (min 80,
 default 90, mid 90, max 90). In the four-state simulator it did not finish:
