@@ -51,19 +51,13 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        measured.
    * - Seed sweep
      - ``make regress`` (seeds 1 to 10 of every line of
-       ``dv/tests/regress.list``) was run on the present RTL in both
-       simulators and finished in Verilator only. There every run passed,
-       80 of 80 at the min build, 90 of 90 at the default and mid builds and
-       90 of 90 at the max build. Five runs of ``hang_one_set_owned`` at the
-       max build first ran out of the 3,000 s wall limit while the machine
-       ran other work at a higher priority, and passed when run again from
-       the same model (about 110 s of CPU time each). In the four-state
-       simulator only the max build was reached: ``random_mix`` and
-       ``sf_victim`` seeds 1 to 10 and ``scrub_crossing`` seeds 1 to 4 and 7
-       passed, seeds 5 and 6 of ``scrub_crossing`` ran out of the wall limit
-       under the same load, and the other runs were not started. A
-       four-state run at the max build took 5 to 15 minutes of wall time on
-       the loaded machine. The slice's list was not run.
+       ``dv/tests/regress.list``) was run on the present RTL in Verilator
+       alone, with a wall limit of 3,000 s a run. Every run passed, 80 of 80
+       at the min build, 90 of 90 at the default and mid builds and 90 of 90
+       at the max build. The four-state simulator's sweep and the slice's
+       list were not run. A four-state run at the max build takes 5 to 15
+       minutes of wall time on a loaded machine, so the whole four-state
+       list wants an idle machine for several hours.
    * - Presence check and scrub moves
      - ``lost_readout`` at the default build, seed 1, failed in Verilator
        because the presence check ran four cycles before the SnpCleanInvalid

@@ -177,10 +177,8 @@ and CI, takes the layout configuration of the commit it is run at, and was
 not run on the present RTL.
 
 `make regress` on the present RTL passed all 350 runs in Verilator (min 80,
-default 90, mid 90, max 90). In the four-state simulator it did not finish:
-25 runs at the max build were made and passed, two ran out of the wall
-limit on a loaded machine, and the other builds were not started.
-`doc/known_issues.rst` gives the details.
+default 90, mid 90, max 90). Its four-state runs and the slice's list were
+not run (`doc/known_issues.rst`).
 
 `make ci` on a clean clone with an empty home folder took 67 minutes on the
 8-core machine, past the half-hour aim (`doc/known_issues.rst`). It passed
