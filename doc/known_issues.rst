@@ -146,7 +146,10 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        the move into the table.
    * - Bounded proofs
      - The memory port proofs (depth 9 and 12) and the tracker order proof
-       (depth 9, requests only) are bounded, not full.
+       (depth 9, requests only) are bounded, not full. The tracker proofs
+       take every lookup to end in go, error or park, so the done result of
+       a lookup whose requester is fenced is covered by ``tb_cghn_tracker``
+       and the top-level tests only.
    * - Protocol models
      - The pipeline model covers the decision register, the two-cycle
        retirement, the lost-line table and the admission register, but it
