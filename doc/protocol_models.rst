@@ -494,8 +494,9 @@ specification left a choice, the reason for it in one sentence.
     software clears the set. The message model keeps this rule. The
     specification has replaced it with the lost-line table, which takes a
     poisoned way for such a miss and gives error 10 only when it is full.
-    Software finds the poisoned lines through ``LOST_STATUS``, ``LOST_SELECT`` and ``LOST_INFO`` (section 9.4
-    of the interface specification).
+    Software finds the poisoned lines through ``LOST_STATUS``,
+    ``LOST_SELECT`` and ``LOST_INFO`` (section 9.4 of the interface
+    specification).
 15. MakeInvalid discards the data of every holder, so the line's value after
     it is the memory value.
 16. ReadShared or ReadUnique from a cluster whose bit is set on SC, or as a
