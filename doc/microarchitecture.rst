@@ -279,7 +279,8 @@ entries of 36 bits and 32 equality compares.
 
 The tracker holds TRK_DEPTH entries. One eighth of them (at least four) are
 kept for back-invalidations and scrub queries, and at most a quarter of those
-(at least two) may wait on any one cluster. At admission the hazard CAM
+(at least one), or an equal share of them where that is more, may wait on
+any one cluster. At admission the hazard CAM
 compares the line with every live entry and the set with every scrub lock. A
 hit puts the new entry at the tail of that line's wait chain, or parks it
 behind the scrub lock. The replay queue beats new requests at admission.

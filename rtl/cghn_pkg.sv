@@ -56,13 +56,17 @@ package cghn_pkg;
   localparam int CL_COUNT_W = $clog2(N_CLUSTERS + 1);
   localparam int WAY_W = $clog2(SF_WAYS);
   localparam int TRK_W = $clog2(TRK_DEPTH);
-  // At least four internal entries, two of which may wait on one cluster, so
-  // that a scrub can be spawned while the previous one still waits for its
-  // answers. With fewer, the probe rate falls behind the interval at the
-  // small builds.
+  // At least four internal entries, so that a scrub can be spawned while the
+  // previous one still waits for its answers. With fewer, the probe rate
+  // falls behind the interval at the small builds. One cluster may hold a
+  // quarter of them, or an equal share where that is more, which the probe
+  // rate needs at two clusters. A larger share lets a cluster that keeps its
+  // SNP credits back delay the other clusters' lookups.
   localparam int INT_DEPTH = (TRK_DEPTH / 8 > 4) ? TRK_DEPTH / 8 : 4;
   localparam int REQ_DEPTH = TRK_DEPTH - INT_DEPTH;
-  localparam int INT_PER_CL = (INT_DEPTH / 4 > 2) ? INT_DEPTH / 4 : 2;
+  localparam int INT_QUARTER = (INT_DEPTH / 4 > 1) ? INT_DEPTH / 4 : 1;
+  localparam int INT_SHARE = INT_DEPTH / N_CLUSTERS;
+  localparam int INT_PER_CL = (INT_SHARE > INT_QUARTER) ? INT_SHARE : INT_QUARTER;
   localparam int TXID_W = 6;
   localparam int DATA_W = 256;
   localparam int BEATS = 2;
