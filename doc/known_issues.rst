@@ -161,16 +161,6 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
      - ``stale_bits_stress`` caches 384 lines in 16,384 entries, so most
        entries are stale by construction. It measures about 40% and is
        carried as a known failure. The target is measured by ``stale_bits``.
-   * - CI time past the half-hour aim
-     - ``make ci`` with both blocks took 67 minutes on a clean clone on the
-       8-core machine, with a load average near 40 through most of the run.
-       The home node's max model in Verilator built in 34 minutes of its
-       2,400 s build limit beside the four-state runs, and the slice's
-       models wait for its runs. Each four-state run takes more than one
-       core, which the job count does not allow for. Two max-build runs in
-       Verilator that take about 85 s alone ran out of the 300 s test limit
-       at that load, and the slice's models now wait for those runs. The
-       run was not made shorter.
    * - Makefile size
      - The Makefile has 811 lines. The checks for missing files and the model
        build recipes are folded, and ``make ci`` runs every check in one
@@ -193,9 +183,9 @@ named.
        their registers when this block's clock reaches its own at each
        corner, so no port check is credited or charged this block's tree on
        one side alone (interface section 4.1). ``make pnr`` met setup and
-       hold at both corners with 76 hold buffers, and reports input setup
-       and output hold apart (1,093.8 ps and 1,418.9 ps, 83.7 ps and
-       29.0 ps, slow and fast corner). With the port delays on the ideal
+       hold at both corners with 1,731 hold buffers, and reports input
+       setup and output hold apart (1,115.6 ps and 1,436.9 ps, 81.6 ps and
+       21.3 ps, slow and fast corner). With the port delays on the ideal
        clock edge and an early input bound of 50 ps, hold repair had added
        52,568 buffers on input paths.
    * - Undecided requests of a fenced cluster
@@ -217,10 +207,11 @@ named.
        takes the line of its tracker entry as the flit arrives, or 0 for a
        free entry (``log_bad_comp_ack``).
    * - Scrub probe rate at the smallest builds
-     - A probe no longer waits for a free scrub slot, and the smallest
-       builds keep four internal entries, two of which may wait on one
-       cluster (``scrub_rate_busy`` and ``scrub_rate_traffic`` at the min
-       and default builds).
+     - A probe no longer waits for a free scrub slot, the smallest builds
+       keep four internal entries, and one cluster may hold an equal share
+       of them where that is more than a quarter, two of four at the min
+       build (``scrub_rate_busy`` and ``scrub_rate_traffic`` at the min and
+       default builds).
    * - Snoop syndrome slot cleared by a second event
      - An event that finds its syndrome slot of the snoop engine full is now
        dropped and counted, and the waiting entry is kept. The bound checker
@@ -368,9 +359,10 @@ named.
        requester's collected dirty data (``fence_collected_write_error``).
    * - CI time past the half-hour aim
      - The Verilator models are compiled file by file with the
-       test-sequence file unoptimised. ``make ci`` on a clean clone took 26
-       to 28 minutes on the 8-core machine, where it had taken 40 minutes
-       with the max-build model past the 2,400 s build limit.
+       test-sequence file unoptimised, and the slice's models start after the
+       home node's max-build runs in Verilator. ``make ci`` with both blocks
+       took 30 minutes on a clean clone on the 8-core machine, beside a run
+       of ``make pnr``.
    * - Timing at 333 MHz
      - The expiring-entry pick of the snoop engine and the picks of the
        round-robin arbiters over 16 requesters are a prefix OR of log depth,

@@ -145,17 +145,17 @@ otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss 
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
 | Worst setup slack at 333 MHz, slow corner | 0 ps or more | +36.1 ps | `make synth` |
 | Cells at the default build | | 311,364 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 1,044.4 ps and 1,418.9 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 45.4 ps and 20.6 ps | `make pnr` |
-| Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 1,093.8 ps and 1,418.9 ps | `make pnr` |
-| Layout, 16-entry tracker: output hold slack, slow and fast corner | 0 ps or more | 83.7 ps and 29.0 ps | `make pnr` |
-| Layout, 16-entry tracker: hold buffers | | 76 | `make pnr` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 1,040.4 ps and 1,436.9 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 47.8 ps and 19.1 ps | `make pnr` |
+| Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 1,115.6 ps and 1,436.9 ps | `make pnr` |
+| Layout, 16-entry tracker: output hold slack, slow and fast corner | 0 ps or more | 81.6 ps and 21.3 ps | `make pnr` |
+| Layout, 16-entry tracker: hold buffers | | 1,731 | `make pnr` |
 | Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
 | Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
 | Mutants killed | every row marked for CI | 51 of 51 | `make mutants-ci-home` (run by `make ci`) |
-| Line and branch coverage | 90% | 99.5% and 97.7% | `make coverage-report-home` (run by `make ci`) |
+| Line and branch coverage | 90% | 99.5% and 97.9% | `make coverage-report-home` (run by `make ci`) |
 | Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report-home` (run by `make ci`) |
 
 The proof of the synthesized netlist takes the reset synchronizer apart: it
@@ -165,13 +165,13 @@ uncertainty (50 ps and 10 ps) and counts every port delay from the
 neighbours' clock, which is taken to reach their registers when this
 block's clock reaches its own, at each corner (`doc/interface.rst`, section
 4.1). The layout references the port delays to a clock pin of the block's
-tree, where the clock arrived 379 to 403 ps after the edge at the slow
-corner and 220 to 235 ps at the fast one. Synthesis, which has no tree,
+tree, where the clock arrived 331 to 357 ps after the edge at the slow
+corner and 195 to 210 ps at the fast one. Synthesis, which has no tree,
 takes them from a virtual clock at the registers. Both proofs of the run in
 the table passed within a wall budget of 2,400 s
 (`make pnr LEC_WALL_SECONDS=2400`), and `make gates` passed on that
 netlist. The layout's synthesis of the 16-entry tracker build counted
-156,234 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
+156,845 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
 for a hold report (`syn/layout_hold_report.tcl`). It is outside the build
 and CI, takes the layout configuration of the commit it is run at, and was
 not run on the present RTL.
@@ -180,26 +180,11 @@ not run on the present RTL.
 default 90, mid 90, max 90). Its four-state runs and the slice's list were
 not run (`doc/known_issues.rst`).
 
-`make ci` on a clean clone with an empty home folder took 67 minutes on the
-8-core machine, past the half-hour aim (`doc/known_issues.rst`). It passed
-every proof, lint and elaboration of both blocks at every build, the home
-node's 51 mutants marked for CI and the slice's 29, and both coverage
-reports. Of its 970 runs 965 passed and two were the listed
-`stale_bits_stress`. Two runs of the home node's max build in
-Verilator (`fault_mix` seed 10 and `case_fence_victim_owner`) ran out of
-the 300 s test limit while the slice's models were built and its runs made
-beside them, and the slice tracker's unit testbench did not build in
-Verilator for want of its checker's include folder. Both causes are
-fixed: the slice's models now start after those runs, and the testbench's
-file list names the folder. A second run with both fixes stopped when the
-machine's disk filled with the build folders of other work. By then 483
-runs had passed and none had failed but the listed `stale_bits_stress`,
-among them the slice tracker's unit testbench in the four-state simulator
-and 15 of the max build's Verilator runs, whose model built in 26 minutes.
-That testbench also passed in Verilator through `make test-unit`, and the
-two runs that had run out of the limit passed from the same max model on an
-idle machine in 84 s and 87 s. `make ci` has not run whole since the two
-fixes.
+`make ci` on a clean clone with an empty home folder took 30 minutes on the
+8-core machine, beside a run of `make pnr`. It passed every proof, lint and
+elaboration of both blocks at every build, the home node's 51 mutants
+marked for CI and the slice's 29, and both coverage reports. Of its 1,016
+runs 1,014 passed and two were the listed `stale_bits_stress`.
 
 ## System cache slice
 
