@@ -176,9 +176,10 @@ for a hold report (`syn/layout_hold_report.tcl`). It is outside the build
 and CI, takes the layout configuration of the commit it is run at, and was
 not run on the present RTL.
 
-`make regress` on the present RTL passed all 350 runs in Verilator (min 80,
-default 90, mid 90, max 90). Its four-state runs and the slice's list were
-not run (`doc/known_issues.rst`).
+`make regress` passed all 350 runs in Verilator (min 80, default 90, mid
+90, max 90), on the present RTL or, for the min, default and max builds, on
+RTL whose elaboration at those builds is the same. Its four-state runs and
+the slice's list were not run (`doc/known_issues.rst`).
 
 `make ci` on a clean clone with an empty home folder took 30 minutes on the
 8-core machine, beside a run of `make pnr`. It passed every proof, lint and
