@@ -737,14 +737,7 @@ package cghn_ref_pkg;
     function bit unique_decided(int cluster, line_key_t line, longint since, longint fence);
       bit evidence;
       if (!pending.exists(line) || pending[line] != 1 || mem_read_error.exists(line)) return 1'b0;
-      evidence = 1'b0;
-      if (ar_cycles.exists(line)) begin
-        foreach (ar_cycles[line][i]) begin
-          if (ar_cycles[line][i] >= since && ar_cycles[line][i] < fence - DECIDE_MARGIN) begin
-            evidence = 1'b1;
-          end
-        end
-      end
+      evidence = ar_between(line, since, fence - DECIDE_MARGIN);
       if (!notes.exists(line)) return evidence;
       foreach (notes[line][i]) begin
         note_t event_note;
