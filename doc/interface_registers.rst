@@ -98,11 +98,14 @@ While ``SCRUB_ENABLE`` is set the interval counter runs freely and a probe
 falls due at the end of every interval (an interval of 0 acts as 1), whether
 or not the previous probe has been served. Up to four due probes are kept, and
 a probe falling due beyond four is dropped. A probe is issued whenever one is
-due, the previous scrub has sent all of its queries and no probe is
-outstanding. A probe that the snoop filter defers (it counts in
-``CNT_DEFERRED``) stays due for the same set, and after a deferral no probe is
-issued until the next interval ends. The probe rate therefore holds at one set
-per interval as long as fewer than half of the probes are deferred. Clearing
+due, the previous scrub has sent all of its queries, no probe is outstanding
+and an internal tracker entry is free. A probe that the snoop filter defers
+(it counts in ``CNT_DEFERRED``) stays due for the same set, and after a
+deferral no probe is issued until the next interval ends. The probe rate
+therefore holds at one set per interval as long as fewer than half of the
+probes are deferred and internal entries are free. Back-invalidations and
+scrubs keep their internal entries until their snoops are answered, so late
+snoop answers lower the rate. Clearing
 ``SCRUB_ENABLE`` drops the due probes and restarts the interval, and a probe
 already issued completes. ``CNT_PROBES`` counts every probe issued, a retried
 one included.

@@ -130,12 +130,7 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
      - The line of a response that waits for an RSP credit is logged in word
        1 of the fence unit's entries, but an error response to a refused
        request has no tracker entry, so a fence for the RSP credit wait of
-       such a response alone logs line 0. A scrub probe also waits for a
-       free internal tracker entry, which the register section does not
-       name. A count made outside the suite at the min build, under the
-       heaviest traffic tried, found no probe waiting for one once the
-       smallest builds kept four internal entries, and ``scrub_rate_busy``
-       holds the rate there (999 sets in 1,000 intervals).
+       such a response alone logs line 0.
    * - Snoop timeout index unchecked
      - ``log_fence_snoop`` checks the source, cluster, error code and line
        of the snoop engine's timeout entry. The tracker index that it

@@ -476,15 +476,17 @@ the entry.
 
 The interval counter runs freely while the scrubber is enabled and makes a
 probe due at the end of every interval. Up to four due probes are kept. A
-probe is issued whenever one is due, no probe is outstanding and the previous
-scrub has sent all of its queries. The scrubber keeps one slot per internal
-entry, and a slot is freed before its entry retires, so a spawned scrub
-always finds one. A probe that the
-snoop filter defers stays due, and the next probe of the same set waits for
-the end of the next interval, so that a set that keeps being deferred takes
-no more than one op slot an interval. The probe rate therefore holds at the
-programmed interval under load, as long as fewer than half the probes are
-deferred. Every deferral is counted in ``CNT_DEFERRED``.
+probe is issued whenever one is due, no probe is outstanding, the previous
+scrub has sent all of its queries and an internal tracker entry is free. The
+scrubber keeps one slot per internal entry, and a slot is freed before its
+entry retires, so a spawned scrub always finds one. A probe that the snoop
+filter defers stays due, and the next probe of the same set waits for the end
+of the next interval, so that a set that keeps being deferred takes no more
+than one op slot an interval. The probe rate therefore holds at the
+programmed interval as long as fewer than half the probes are deferred and
+internal entries are free. Back-invalidations and scrubs hold their internal
+entries until their snoops are answered, so late snoop answers lower the
+rate. Every deferral is counted in ``CNT_DEFERRED``.
 
 8 Data path
 ===========

@@ -56,8 +56,9 @@ system cache slice, a block of its own that sits below the home nodes
 - Snoops issued per target, so that a cluster that holds back its SNP
   credits delays no snoop to another cluster, with the credit wait and the
   answer wait timed apart.
-- A scrubber at a programmed interval that keeps its rate when probes are
-  deferred, and fencing of a cluster that stops answering.
+- A scrubber at a programmed interval that keeps its rate while fewer than
+  half of its probes are deferred and internal tracker entries are free, and
+  fencing of a cluster that stops answering.
 - A lost-line table of 16 entries for lines lost with a fenced owner, read
   and cleared by software, so that poison never takes a way from a healthy
   cluster while the table has room.
@@ -130,7 +131,7 @@ other clusters' snoops by a cluster that keeps its SNP credits back, and
 dropped error responses. Since then a request of a fenced cluster that had
 not been decided at the fence is discarded, the fence unit's log entries
 carry the line of the wait, a SNP credit wait fences as a downstream-credit
-wait, the scrub probe rate holds at the smallest builds, and the port delays
+wait, a scrub probe no longer waits for a free scrub slot, and the port delays
 follow the neighbours' clock at both corners. Each figure below names the
 make target that measured it, on the present RTL unless the row says
 otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss and open weakness.
