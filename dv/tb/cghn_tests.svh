@@ -1748,6 +1748,7 @@
       "log_fence_snoop":               test_log_fence_snoop();
       "log_fence_snp_credit":          test_log_fence_snp_credit();
       "log_fence_waits":               test_log_fence_waits();
+      "log_fence_refused_rsp":         test_log_fence_refused_rsp();
       "log_bad_comp_ack":              test_log_bad_comp_ack();
       "scrub_rate_traffic":            test_scrub_rate_traffic(1'b0);
       "scrub_rate_busy":               test_scrub_rate_traffic(1'b1);

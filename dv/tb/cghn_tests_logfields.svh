@@ -14,6 +14,13 @@
   localparam int LOG_TIMEOUT_SHORT = 64;
   localparam int LOG_TIMEOUT_LONG  = 128;
 
+  // Refused requests of the RSP credit case, the RSP credits that the
+  // cluster grants and the illegal opcode they carry
+  localparam int         LOG_REFUSED    = 6;
+  localparam int         LOG_RSP_HELD   = 4;
+  localparam logic [3:0] LOG_REFUSED_OP = 4'd12;
+  localparam int         LOG_SEND_LIMIT = 200;
+
   // Cycles after which a second bad CompAck entry of a cluster is kept
   localparam int LOG_ACK_GAP = 5 * (TRK_DEPTH + 2 * N_CLUSTERS + 8) + 16;
 
@@ -67,10 +74,33 @@
     expected = {4'(source), 4'(err), 4'(cluster), 12'(ident)};
     if (word0[31:8] != expected || word1 != 32'(line)) begin
       fail($sformatf({"%s: entry %h %h (source %0d error %0d cluster %0d ident %h), expected ",
-                      "source %0d error 0 cluster %0d ident %h word 1 %h"}, what, word0, word1,
-                     word0[31:28], word0[27:24], word0[23:20], word0[19:8], source, cluster,
+                      "source %0d error %0d cluster %0d ident %h word 1 %h"}, what, word0, word1,
+                     word0[31:28], word0[27:24], word0[23:20], word0[19:8], source, err, cluster,
                      ident, line));
     end
+  endfunction
+
+  // Source, error, cluster and identifier of one entry, word 1 left out
+  function automatic void log_expect_fields(string what, logic [31:0] word0, synd_src_e source,
+                                            err_e err, int cluster, int ident);
+    logic [23:0] expected;
+    expected = {4'(source), 4'(err), 4'(cluster), 12'(ident)};
+    if (word0[31:8] != expected) begin
+      fail($sformatf({"%s: word 0 %h (source %0d error %0d cluster %0d ident %h), expected ",
+                      "source %0d error %0d cluster %0d ident %h"}, what, word0, word0[31:28],
+                     word0[27:24], word0[23:20], word0[19:8], source, err, cluster, ident));
+    end
+  endfunction
+
+  // Word 1 of an entry holds one of the lines given
+  function automatic void log_expect_line_among(string what, logic [31:0] word1,
+                                                line_key_t lines[$]);
+    string names;
+    foreach (lines[i]) begin
+      if (word1 == 32'(lines[i])) return;
+      names = {names, i == 0 ? "" : " or ", $sformatf("%h", 32'(lines[i]))};
+    end
+    fail($sformatf("%s: word 1 %h, expected %s", what, word1, names));
   endfunction
 
   // A fence for a wait other than a snoop answer: the fence unit's timeout
@@ -301,6 +331,136 @@
     do_request(other, REQ_MAKE_INVALID, dat_line, END_COMP);
     do_request(other, REQ_MAKE_INVALID, data_line, END_COMP);
     wait_quiet();
+    pass();
+  endtask
+
+  // ==========================================================================
+  // RSP credit wait of refused requests
+  // ==========================================================================
+
+  // F grants four RSP credits at the join and returns none. It sends six
+  // requests with opcode 12 on six lines, each with a REQ credit. The four
+  // credits carry four error responses, and the two left in the error queue
+  // wait for a credit until F is fenced for the downstream credit wait. The
+  // timeout and fence entries carry bit 10 and the line of a request whose
+  // error response waits, as the RSP port shows them. Word 1 is checked
+  // last so that a wrong line does not hide the other checks.
+  task automatic test_log_fence_refused_rsp();
+    line_key_t   lines  [LOG_REFUSED];
+    int          tickets[LOG_REFUSED];
+    int          txids  [LOG_REFUSED];
+    int          logged [LOG_REFUSED];
+    line_key_t   waiting[$];
+    int          fenced;
+    int          other;
+    int          answered;
+    int          ingress;
+    int          index;
+    longint      start;
+    longint      sent;
+    logic [31:0] drops;
+    logic [31:0] words[$];
+    logic [31:0] word0[$];
+    logic [31:0] word1[$];
+    logic [31:0] wait0[$];
+    logic [31:0] wait1[$];
+    need_clusters(2);
+    fenced = 0;
+    other  = last_cluster();
+    reg_write(REG_TIMEOUT, 32'(LOG_TIMEOUT_SHORT));
+    cl[fenced].rsp_credits = LOG_RSP_HELD;
+    join_clusters(CL_ALL);
+    spec_wait_credits(fenced);
+    cl[fenced].credit_pct = 0;
+    reg_write(REG_CNT_SYND_DROPS, 32'h0);
+
+    // Six refused requests, each sent once a REQ credit allows
+    for (int i = 0; i < LOG_REFUSED; i++) begin
+      lines[i]   = line_at(250 + i, 0);
+      tickets[i] = cl[fenced].request(LOG_REFUSED_OP, lines[i], 1'b0, FAULT_OPCODE);
+      txids[i]   = cl[fenced].results[tickets[i]].txid;
+      logged[i]  = 0;
+    end
+    start = cycle;
+    while (cl[fenced].req_q.size() != 0 && cl[fenced].fences == 0) begin
+      cycles(1);
+      if (cycle - start > LOG_SEND_LIMIT) begin
+        fail($sformatf("%0d of %0d refused requests got no REQ credit", cl[fenced].req_q.size(),
+                       LOG_REFUSED));
+      end
+    end
+    if (cl[fenced].fences != 0) fail("F fenced before its last refused request was sent");
+    sent = cycle;
+    wait_fenced(fenced, 2 * LOG_TIMEOUT_SHORT);
+    $display("[%0d] LOG refused requests sent by %0d, F fenced at %0d", cycle, sent,
+             cl[fenced].fence_cycle);
+
+    // Four answered with the credits held, two left waiting
+    answered = 0;
+    foreach (tickets[i]) begin
+      if (cl[fenced].results[tickets[i]].err == ERR_OPCODE) begin
+        answered++;
+      end else begin
+        waiting.push_back(lines[i]);
+      end
+    end
+    if (answered != LOG_RSP_HELD) begin
+      fail($sformatf("%0d error responses with %0d RSP credits held", answered, LOG_RSP_HELD));
+    end
+
+    // The log: an ingress entry for each request, or a count of its loss,
+    // then the timeout and the fence entry
+    cycles(SYND_SETTLE + 8);
+    drain_syndromes(words);
+    reg_read(REG_CNT_SYND_DROPS, drops);
+    log_entries_of(words, fenced, word0, word1);
+    if (2 * word0.size() != words.size()) begin
+      fail($sformatf("%0d entries, %0d of cluster %0d", words.size() / 2, word0.size(), fenced));
+    end
+    ingress = 0;
+    foreach (word0[i]) begin
+      case (word0[i][31:28])
+        SYN_INGRESS: begin
+          index = -1;
+          foreach (txids[r]) if (int'(word0[i][13:8]) == txids[r] && logged[r] == 0) index = r;
+          if (index < 0) begin
+            fail($sformatf("ingress entry %h %h names no refused request", word0[i], word1[i]));
+          end
+          logged[index]++;
+          ingress++;
+          log_expect_entry($sformatf("ingress entry of refused request %0d", index), word0[i],
+                           word1[i], SYN_INGRESS, ERR_OPCODE, fenced,
+                           txids[index] | (drops != 0 ? int'(word0[i][19]) << 11 : 0),
+                           lines[index]);
+        end
+        SYN_TIMEOUT, SYN_FENCE: begin
+          wait0.push_back(word0[i]);
+          wait1.push_back(word1[i]);
+        end
+        default: fail($sformatf("entry %h %h of cluster %0d", word0[i], word1[i], fenced));
+      endcase
+    end
+    $display("LOG ingress entries %0d, CNT_SYND_DROPS %0d", ingress, drops);
+    if (ingress + int'(drops) != LOG_REFUSED) begin
+      fail($sformatf("%0d ingress entries and %0d lost for %0d refused requests", ingress, drops,
+                     LOG_REFUSED));
+    end
+    if (wait0.size() != 2) begin
+      fail($sformatf("%0d timeout and fence entries of cluster %0d, expected two", wait0.size(),
+                     fenced));
+    end
+    log_expect_fields("RSP credit wait, timeout entry", wait0[0], SYN_TIMEOUT, ERR_NONE, fenced,
+                      LOG_WAIT_CREDIT);
+    log_expect_fields("RSP credit wait, fence entry", wait0[1], SYN_FENCE, ERR_NONE, fenced,
+                      LOG_WAIT_CREDIT);
+
+    // The other clusters still work
+    do_request(other, REQ_READ_SHARED, lines[LOG_REFUSED - 1], END_DATA, GRANT_UC);
+    wait_quiet();
+
+    // Word 1 holds the line of a waiting error response
+    log_expect_line_among("RSP credit wait, timeout entry", wait1[0], waiting);
+    log_expect_line_among("RSP credit wait, fence entry", wait1[1], waiting);
     pass();
   endtask
 
