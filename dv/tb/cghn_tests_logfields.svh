@@ -365,8 +365,8 @@
     logic [31:0] wait0[$];
     logic [31:0] wait1[$];
     need_clusters(2);
-    fenced = 0;
-    other  = last_cluster();
+    fenced = last_cluster();
+    other  = 0;
     reg_write(REG_TIMEOUT, 32'(LOG_TIMEOUT_SHORT));
     cl[fenced].rsp_credits = LOG_RSP_HELD;
     join_clusters(CL_ALL);
