@@ -26,6 +26,8 @@ module cghn_fen_synd
     input  cl_vec_t   trk_fen_timeout,
     input  line_t     trk_fen_line          [N_CLUSTERS],
     input  cl_vec_t   rsp_fen_timeout,
+    input  cl_vec_t   rsp_fen_err_line_valid,
+    input  line_t     rsp_fen_err_line      [N_CLUSTERS],
     input  cl_vec_t   fen_leave_grant,
     input  logic      reg_fen_synd_pop,
     output logic      fen_reg_synd_valid,
@@ -82,15 +84,22 @@ module cghn_fen_synd
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fence
     logic  [CAUSE_W-1:0] cause_now;
     logic                credit_now;
+    logic                snoop_now;
+    logic                error_now;
+    line_t               early_line;
     line_t               line_now;
 
     assign credit_now = rsp_fen_timeout[c] || snp_fen_credit_timeout[c];
-    assign cause_now = {fen_leave_grant[c], credit_now, trk_fen_timeout[c], snp_fen_timeout[c]};
+    assign cause_now  = {fen_leave_grant[c], credit_now, trk_fen_timeout[c], snp_fen_timeout[c]};
 
     // Line of one wait that timed out, or of the UD grant. The tracker's line
-    // serves the response unit's causes as well.
-    assign line_now = (snp_fen_timeout[c] || snp_fen_credit_timeout[c]) ? snp_fen_line[c]
-                    : trk_fen_line[c];
+    // serves the response unit's causes as well, except for an error response
+    // of a refused request, whose line comes from the response unit's error
+    // queue. The tracker's line arrives late, so it takes the last mux alone.
+    assign snoop_now  = snp_fen_timeout[c] || snp_fen_credit_timeout[c];
+    assign error_now  = rsp_fen_err_line_valid[c] && !trk_fen_timeout[c];
+    assign early_line = snoop_now ? snp_fen_line[c] : rsp_fen_err_line[c];
+    assign line_now   = (snoop_now || error_now) ? early_line : trk_fen_line[c];
 
     always_ff @(posedge clk) begin
       if (fen_fence_start[c]) begin

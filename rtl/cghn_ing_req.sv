@@ -245,9 +245,19 @@ module cghn_ing_req
 
   always_comb begin
     if (no_credit_s1) begin
-      ing_err_s1 = '{cluster: cl_t'(CLUSTER), txn_id: entry_s1.req.txn_id, err: ERR_NO_CREDIT};
+      ing_err_s1 = '{
+          cluster: cl_t'(CLUSTER),
+          txn_id: entry_s1.req.txn_id,
+          err: ERR_NO_CREDIT,
+          line: entry_s1.req.line
+      };
     end else begin
-      ing_err_s1 = '{cluster: cl_t'(CLUSTER), txn_id: request_s1.txn_id, err: err_s1};
+      ing_err_s1 = '{
+          cluster: cl_t'(CLUSTER),
+          txn_id: request_s1.txn_id,
+          err: err_s1,
+          line: request_s1.line
+      };
     end
   end
 
@@ -260,7 +270,7 @@ module cghn_ing_req
         cluster: 4'(CLUSTER),
         ident: 12'(ing_err_s1.txn_id),
         rsvd: '0,
-        line: 32'(no_credit_s1 ? entry_s1.req.line : request_s1.line)
+        line: 32'(ing_err_s1.line)
     };
   end
 

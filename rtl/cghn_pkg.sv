@@ -420,11 +420,13 @@ package cghn_pkg;
     line_t   line;
   } ing_req_t;
 
-  // Error response for a request refused at the ingress
+  // Error response for a request refused at the ingress, with the line of
+  // its syndrome entry
   typedef struct packed {
     cl_t   cluster;
     txid_t txn_id;
     err_e  err;
+    line_t line;
   } ing_err_t;
 
   // Snoop response routed from a cluster's SRSP channel

@@ -38,7 +38,9 @@ module cghn_rsp
     output cl_vec_t   rsp_fen_timeout,
     output cl_vec_t   rsp_fen_unique_dirty,
     output cl_vec_t   rsp_trk_line_valid,
-    output trk_t      rsp_trk_line_idx      [N_CLUSTERS]
+    output trk_t      rsp_trk_line_idx      [N_CLUSTERS],
+    output cl_vec_t   rsp_fen_err_line_valid,
+    output line_t     rsp_fen_err_line      [N_CLUSTERS]
 );
 
   localparam int unsigned RSP_QUEUE_DEPTH = 4;
@@ -56,6 +58,7 @@ module cghn_rsp
   cl_vec_t datq_timeout;
   cl_vec_t rspq_wait_trk;
   trk_t    rspq_wait_idx   [N_CLUSTERS];
+  line_t   rspq_wait_line  [N_CLUSTERS];
   trk_t    datq_wait_idx   [N_CLUSTERS];
   cl_vec_t rspq_sent_valid;
   trk_t    rspq_sent_idx   [N_CLUSTERS];
@@ -99,6 +102,7 @@ module cghn_rsp
         .ing_rsp_push_valid(ing_rsp_err_valid && (ing_rsp_err.cluster == cl_t'(c))),
         .ing_rsp_push_txn  (ing_rsp_err.txn_id),
         .ing_rsp_push_err  (ing_rsp_err.err),
+        .ing_rsp_push_line (ing_rsp_err.line),
         .rsp_ing_push_ready(rsp_ing_err_ready[c]),
         .rsp_err_pending   (rsp_fen_err_pending[c]),
         .hn_cl_rsp_valid   (hn_cl_rsp_valid[c]),
@@ -111,6 +115,7 @@ module cghn_rsp
         .rsp_fen_timeout   (rspq_timeout[c]),
         .rsp_wait_trk      (rspq_wait_trk[c]),
         .rsp_wait_idx      (rspq_wait_idx[c]),
+        .rsp_wait_line     (rspq_wait_line[c]),
         .rsp_sent_valid    (rspq_sent_valid[c]),
         .rsp_sent_idx      (rspq_sent_idx[c]),
         .rsp_ing_free_valid(rsp_ing_rsp_free_valid[c]),
@@ -167,13 +172,16 @@ module cghn_rsp
   // ==========================================================================
 
   // The tracker entry of a UD grant at the port, or else of a response that
-  // waits for a credit. The tracker reads its line in the same cycle. Only a
-  // refused request's error response has no entry.
+  // waits for a credit. The tracker reads its line in the same cycle. A
+  // refused request's error response has no entry, so the fence unit takes
+  // the line from the head of the error queue instead.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
     logic line_known;
+    logic line_error;
 
     always_comb begin
       line_known = 1'b1;
+      line_error = 1'b0;
       if (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
           && (hn_cl_rsp_flit[c].grant == GRANT_UD)) begin
         rsp_trk_line_idx[c] = hn_cl_rsp_flit[c].trk_idx;
@@ -184,10 +192,13 @@ module cghn_rsp
       end else begin
         rsp_trk_line_idx[c] = rspq_wait_idx[c];
         line_known          = rspq_wait_trk[c];
+        line_error          = !rspq_wait_trk[c];
       end
     end
 
     assign rsp_trk_line_valid[c] = line_known && (rsp_fen_timeout[c] || rsp_fen_unique_dirty[c]);
+    assign rsp_fen_err_line_valid[c] = line_error && rspq_timeout[c];
+    assign rsp_fen_err_line[c] = rspq_wait_line[c];
   end
 
   // ==========================================================================

@@ -22,6 +22,7 @@ module cghn_rsp_rspq
     input  logic       ing_rsp_push_valid,
     input  txid_t      ing_rsp_push_txn,
     input  err_e       ing_rsp_push_err,
+    input  line_t      ing_rsp_push_line,
     output logic       rsp_ing_push_ready,
     output logic       rsp_err_pending,
     output logic       hn_cl_rsp_valid,
@@ -34,6 +35,7 @@ module cghn_rsp_rspq
     output logic       rsp_fen_timeout,
     output logic       rsp_wait_trk,
     output trk_t       rsp_wait_idx,
+    output line_t      rsp_wait_line,
     output logic       rsp_sent_valid,
     output trk_t       rsp_sent_idx,
     output logic       rsp_ing_free_valid,
@@ -56,6 +58,7 @@ module cghn_rsp_rspq
   typedef struct packed {
     txid_t txn_id;
     err_e  err;
+    line_t line;
   } err_entry_t;
 
   logic                         trk_head_valid;
@@ -112,7 +115,7 @@ module cghn_rsp_rspq
       .rst_n     (rst_n),
       .push_valid(ing_rsp_push_valid),
       .push_ready(rsp_ing_push_ready),
-      .push_data ({ing_rsp_push_txn, ing_rsp_push_err}),
+      .push_data ({ing_rsp_push_txn, ing_rsp_push_err, ing_rsp_push_line}),
       .pop_valid (err_head_valid),
       .pop_ready (err_pop),
       .pop_data  (err_head),
@@ -236,9 +239,11 @@ module cghn_rsp_rspq
       .rsp_timeout (rsp_fen_timeout)
   );
 
-  // A tracker response waiting at the head names the line of a timeout. An
-  // error response of a refused request has no tracker entry.
-  assign rsp_wait_trk = trk_head_valid;
-  assign rsp_wait_idx = trk_head.trk_idx;
+  // A tracker response waiting at the head names the line of a timeout
+  // through its tracker entry. An error response of a refused request has no
+  // entry and names the line that the ingress logged for it.
+  assign rsp_wait_trk  = trk_head_valid;
+  assign rsp_wait_idx  = trk_head.trk_idx;
+  assign rsp_wait_line = err_head.line;
 
 endmodule

@@ -222,6 +222,8 @@ module cghn_top
   cl_vec_t                         rsp_fen_timeout;
   cl_vec_t                         rsp_trk_line_valid;
   trk_t                            rsp_trk_line_idx           [N_CLUSTERS];
+  cl_vec_t                         rsp_fen_err_line_valid;
+  line_t                           rsp_fen_err_line           [N_CLUSTERS];
   logic            [TIMEOUT_W-1:0] reg_all_timeout;
   logic                            reg_fen_unfence_valid;
   cl_t                             reg_fen_unfence_cluster;
@@ -595,7 +597,9 @@ module cghn_top
       .rsp_fen_timeout (rsp_fen_timeout),
       .rsp_fen_unique_dirty (rsp_fen_unique_dirty),
       .rsp_trk_line_valid (rsp_trk_line_valid),
-      .rsp_trk_line_idx (rsp_trk_line_idx)
+      .rsp_trk_line_idx (rsp_trk_line_idx),
+      .rsp_fen_err_line_valid (rsp_fen_err_line_valid),
+      .rsp_fen_err_line (rsp_fen_err_line)
   );
 
   cghn_fence u_fence (
@@ -616,6 +620,8 @@ module cghn_top
       .trk_fen_timeout (trk_fen_timeout),
       .trk_fen_line (trk_fen_line),
       .rsp_fen_timeout (rsp_fen_timeout),
+      .rsp_fen_err_line_valid (rsp_fen_err_line_valid),
+      .rsp_fen_err_line (rsp_fen_err_line),
       .rsp_fen_unique_dirty (rsp_fen_unique_dirty),
       .trk_fen_busy (top_fen_busy),
       .trk_fen_own_busy (trk_fen_own_busy),

@@ -30,7 +30,9 @@ bind cghn_ingress cghn_ingress_chk u_cghn_ingress_chk (
     .id_in_use_q       (id_in_use_q),
     .err_valid_s1      (err_valid_s1),
     .err_s1            (err_s1),
-    .err_lost_s1       (err_lost_s1)
+    .err_lost_s1       (err_lost_s1),
+    .req_synd_valid_s1 (req_synd_valid_s1),
+    .req_synd_s1       (req_synd_s1)
 );
 
 bind cghn_rsp cghn_rsp_chk u_cghn_rsp_chk (
@@ -53,7 +55,11 @@ bind cghn_rsp cghn_rsp_chk u_cghn_rsp_chk (
     .rsp_dbuf_rd_valid     (rsp_dbuf_rd_valid),
     .rsp_dbuf_rd           (rsp_dbuf_rd),
     .dbuf_rsp_rd_ready     (dbuf_rsp_rd_ready),
-    .dbuf_rsp_rd_data_valid(dbuf_rsp_rd_data_valid)
+    .dbuf_rsp_rd_data_valid(dbuf_rsp_rd_data_valid),
+    .rsp_fen_timeout       (rsp_fen_timeout),
+    .rsp_trk_line_valid    (rsp_trk_line_valid),
+    .rsp_fen_err_line_valid(rsp_fen_err_line_valid),
+    .rsp_fen_err_line      (rsp_fen_err_line)
 );
 
 bind cghn_fence cghn_fence_chk u_cghn_fence_chk (

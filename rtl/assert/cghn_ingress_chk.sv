@@ -34,7 +34,9 @@ module cghn_ingress_chk
     input logic     [2**TXID_W-1:0] id_in_use_q       [N_CLUSTERS],
     input cl_vec_t                  err_valid_s1,
     input ing_err_t                 err_s1            [N_CLUSTERS],
-    input cl_vec_t                  err_lost_s1
+    input cl_vec_t                  err_lost_s1,
+    input cl_vec_t                  req_synd_valid_s1,
+    input synd_t                    req_synd_s1       [N_CLUSTERS]
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -112,6 +114,11 @@ module cghn_ingress_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       err_lost_s1[c] |-> err_valid_s1[c] && (err_s1[c].err == ERR_NO_CREDIT))
     else $error("cghn_ingress: cluster %0d error response of a credited request dropped", c);
+
+    // Error response and syndrome entry of one refusal name one line
+    assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid_s1[c] |-> req_synd_valid_s1[c] && (req_synd_s1[c].line == 32'(err_s1[c].line)))
+    else $error("cghn_ingress: cluster %0d error response line differs from its entry", c);
   end
 
   // ==========================================================================

@@ -26,7 +26,11 @@ module cghn_rsp_chk
     input cl_vec_t   rsp_dbuf_rd_valid,
     input dbuf_rd_t  rsp_dbuf_rd           [N_CLUSTERS],
     input cl_vec_t   dbuf_rsp_rd_ready,
-    input cl_vec_t   dbuf_rsp_rd_data_valid
+    input cl_vec_t   dbuf_rsp_rd_data_valid,
+    input cl_vec_t   rsp_fen_timeout,
+    input cl_vec_t   rsp_trk_line_valid,
+    input cl_vec_t   rsp_fen_err_line_valid,
+    input line_t     rsp_fen_err_line      [N_CLUSTERS]
 );
 
   // The disable iff samples the asynchronous reset, not a flop input.
@@ -105,6 +109,21 @@ module cghn_rsp_chk
         rsp_dbuf_rd_valid[c] && dbuf_rsp_rd_ready[c]
     ))
     else $error("cghn_rsp: cluster %0d buffer data not one cycle after the read", c);
+
+    // Fence entry lines
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fen_timeout[c] |-> rsp_trk_line_valid[c] || rsp_fen_err_line_valid[c])
+    else $error("cghn_rsp: cluster %0d credit timeout without a line", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(rsp_trk_line_valid[c] && rsp_fen_err_line_valid[c]))
+    else $error("cghn_rsp: cluster %0d two lines offered to the fence unit", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fen_err_line_valid[c] |-> rsp_fen_timeout[c] && !$isunknown(
+        rsp_fen_err_line[c]
+    ))
+    else $error("cghn_rsp: cluster %0d error response line without a timeout", c);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
