@@ -70,6 +70,7 @@ module tb_cghn_fence;
   logic                         trk_rsp_req_valid;
   rsp_req_t                     trk_rsp_req;
   cl_vec_t                      rsp_trk_req_ready;
+  logic                         ing_rsp_err_valid;
   ing_err_t                     ing_rsp_err;
   cl_vec_t                      rsp_ing_err_ready;
   cl_vec_t                      rsp_unit_err_pending;
@@ -91,6 +92,8 @@ module tb_cghn_fence;
   cl_vec_t                      rsp_unit_unique_dirty;
   cl_vec_t                      rsp_unit_line_valid;
   trk_t                         rsp_unit_line_idx       [N_CLUSTERS];
+  cl_vec_t                      rsp_unit_err_line_valid;
+  line_t                        rsp_unit_err_line       [N_CLUSTERS];
   line_t                        trk_rsp_entry_line      [ TRK_DEPTH];
 
   cghn_fence u_dut (
@@ -110,7 +113,9 @@ module tb_cghn_fence;
       .snp_fen_line           (snp_fen_line),
       .trk_fen_timeout        (trk_fen_timeout),
       .trk_fen_line           (trk_fen_line),
-      .rsp_fen_timeout        (rsp_fen_timeout),
+      .rsp_fen_timeout        (rsp_fen_timeout | rsp_unit_timeout),
+      .rsp_fen_err_line_valid (rsp_unit_err_line_valid),
+      .rsp_fen_err_line       (rsp_unit_err_line),
       .rsp_fen_unique_dirty   (rsp_fen_unique_dirty | rsp_unit_unique_dirty),
       .trk_fen_busy           (trk_fen_busy),
       .trk_fen_own_busy       (trk_fen_own_busy),
@@ -153,7 +158,7 @@ module tb_cghn_fence;
       .trk_rsp_req_valid     (trk_rsp_req_valid),
       .trk_rsp_req           (trk_rsp_req),
       .rsp_trk_req_ready     (rsp_trk_req_ready),
-      .ing_rsp_err_valid     (1'b0),
+      .ing_rsp_err_valid     (ing_rsp_err_valid),
       .ing_rsp_err           (ing_rsp_err),
       .rsp_ing_err_ready     (rsp_ing_err_ready),
       .rsp_fen_err_pending   (rsp_unit_err_pending),
@@ -181,7 +186,9 @@ module tb_cghn_fence;
       .rsp_fen_timeout       (rsp_unit_timeout),
       .rsp_fen_unique_dirty  (rsp_unit_unique_dirty),
       .rsp_trk_line_valid    (rsp_unit_line_valid),
-      .rsp_trk_line_idx      (rsp_unit_line_idx)
+      .rsp_trk_line_idx      (rsp_unit_line_idx),
+      .rsp_fen_err_line_valid(rsp_unit_err_line_valid),
+      .rsp_fen_err_line      (rsp_unit_err_line)
   );
 
   // Tracker line model: a tracker timeout first, then the entry that the
@@ -227,6 +234,7 @@ module tb_cghn_fence;
   int            walk_ops;
   int            wait_cycles;
   int            comps_sent;
+  int            errors_sent;
   logic          walk_poison;
   cl_vec_t       walk_mask;
   logic          walk_order_ok;
@@ -274,6 +282,9 @@ module tb_cghn_fence;
       end
       if (hn_cl_rsp_valid[0] && hn_cl_rsp_flit[0].op == RSP_COMP) begin
         comps_sent++;
+      end
+      if (hn_cl_rsp_valid[0] && hn_cl_rsp_flit[0].op == RSP_ERROR) begin
+        errors_sent++;
       end
       if (fen_trk_walk_valid && trk_fen_walk_ready) begin
         if (fen_trk_walk.set != set_t'(walk_ops % SF_SETS)) begin
@@ -410,6 +421,17 @@ module tb_cghn_fence;
     expect_state(c, COH_JOINED, "rejoin for a log case");
   endtask
 
+  // An error response of a refused request, handed to the response unit
+  task automatic send_error(input int c, input txid_t txn, input line_t line);
+    ing_rsp_err = '{cluster: cl_t'(c), txn_id: txn, err: ERR_OPCODE, line: line};
+    while (!rsp_ing_err_ready[c]) begin
+      @(negedge clk);
+    end
+    ing_rsp_err_valid = 1'b1;
+    @(negedge clk);
+    ing_rsp_err_valid = 1'b0;
+  endtask
+
   task automatic push_synd(input int n);
     for (int i = 0; i < n; i++) begin
       ing_fen_synd_valid = 1'b1;
@@ -460,6 +482,7 @@ module tb_cghn_fence;
     rsp_fen_err_pending     = '0;
     trk_rsp_req_valid       = 1'b0;
     trk_rsp_req             = '0;
+    ing_rsp_err_valid       = 1'b0;
     ing_rsp_err             = '0;
     cl_hn_rsp_credit        = '0;
     comps_sent              = 0;
@@ -802,6 +825,34 @@ module tb_cghn_fence;
     expect_entry(SYN_TIMEOUT, 5, 12'h002, line_t'(32'h0002_0005), "two clusters: cluster 5");
     expect_entry(SYN_FENCE, 2, 12'h002, line_t'(32'h0002_0002), "two clusters: fence 2");
     expect_entry(SYN_FENCE, 5, 12'h002, line_t'(32'h0002_0005), "two clusters: fence 5");
+
+    // An error response of a refused request that waits for a RSP credit
+    // names its own line, as it has no tracker entry. The first of two
+    // leaves with the only credit, and the second times out.
+    unfence_after_reset(0);
+    cl_hn_rsp_credit[0] = 1'b1;
+    @(negedge clk);
+    cl_hn_rsp_credit[0] = 1'b0;
+    errors_sent = 0;
+    send_error(0, txid_t'(7), line_t'(32'h0004_0A00));
+    send_error(0, txid_t'(8), line_t'(32'h0004_0B00));
+    wait_cycles = 0;
+    while (fen_reg_coh_state[0] != COH_FENCED && wait_cycles < 4 * TICK_TIMEOUT) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    expect_state(0, COH_FENCED, "error response credit timeout");
+    if (errors_sent != 1) begin
+      fail($sformatf("error response credit timeout: %0d of 1 error flits sent", errors_sent));
+    end
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 0, 12'h004, line_t'(32'h0004_0B00),
+                 "error response credit timeout: timeout entry");
+    expect_entry(SYN_FENCE, 0, 12'h004, line_t'(32'h0004_0B00),
+                 "error response credit timeout: fence entry");
+    if (fen_reg_synd_valid) begin
+      fail("error response credit timeout: a third log entry");
+    end
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_fence: %0d errors", errors);

@@ -335,11 +335,13 @@ module tb_cghn_ingress;
   endtask
 
   task automatic expect_error(input int c, input txid_t txn, input err_e err, input string what);
-    synd_t synd;
+    synd_t    synd;
+    ing_err_t got;
+    logic     both;
+    both = (err_log.size() != 0) && (synd_log.size() != 0);
     if (err_log.size() == 0) begin
       fail($sformatf("%s: no error response", what));
     end else begin
-      ing_err_t got;
       got = err_log.pop_front();
       if (got.cluster != cl_t'(c) || got.txn_id != txn || got.err != err) begin
         fail(
@@ -358,9 +360,19 @@ module tb_cghn_ingress;
              "%s: syndrome src %0d err %0d cluster %0d", what, synd.src, synd.err, synd.cluster));
       end
     end
+    if (both && (synd.line != 32'(got.line))) begin
+      fail($sformatf("%s: error response line %h, syndrome line %h", what, got.line, synd.line));
+    end
     if (req_log.size() != 0) begin
       fail($sformatf("%s: refused request reached the tracker", what));
       req_log.delete();
+    end
+  endtask
+
+  // Line of the oldest error response, before expect_error takes it
+  task automatic expect_error_line(input line_t line, input string what);
+    if (err_log.size() != 0 && err_log[0].line != line) begin
+      fail($sformatf("%s: error response line %h, not %h", what, err_log[0].line, line));
     end
   endtask
 
@@ -459,15 +471,19 @@ module tb_cghn_ingress;
     // Parity, opcode, field and quarter
     send_req(0, REQ_READ_UNIQUE, 6'd10, good_addr(32'h100), 1'b1);
     settle();
+    expect_error_line(line_t'(32'h100), "parity");
     expect_error(0, 6'd10, ERR_PARITY, "parity");
     send_req(0, 4'd9, 6'd11, good_addr(32'h101));
     settle();
+    expect_error_line(line_t'(32'h101), "opcode");
     expect_error(0, 6'd11, ERR_OPCODE, "opcode");
     send_req(0, REQ_EVICT, 6'd12, good_addr(32'h102) | addr_t'(6'h08));
     settle();
+    expect_error_line(line_t'(32'h102), "field");
     expect_error(0, 6'd12, ERR_FIELD, "field");
     send_req(0, REQ_CLEAN_SHARED, 6'd13, line_to_addr(32'h103, INSTANCE + 2'd1));
     settle();
+    expect_error_line(line_t'(32'h103), "quarter");
     expect_error(0, 6'd13, ERR_QUARTER, "quarter");
     expect_quiet("checks");
     expect_credits_back(0, "checks");
@@ -477,6 +493,7 @@ module tb_cghn_ingress;
     send_req(1, REQ_READ_SHARED, 6'd20, good_addr(32'h200));
     send_req(1, REQ_READ_SHARED, 6'd20, good_addr(32'h201));
     settle();
+    expect_error_line(line_t'(32'h201), "duplicate ID");
     expect_error(1, 6'd20, ERR_DUP_ID, "duplicate ID");
     trk_ing_req_ready[1] = 1'b1;
     settle();
@@ -523,6 +540,7 @@ module tb_cghn_ingress;
       send_req(1, REQ_READ_SHARED, txid_t'(30 + i), good_addr(32'h300 + i));
     end
     settle();
+    expect_error_line(line_t'(32'h300 + REQ_CREDITS), "no credit");
     expect_error(1, txid_t'(30 + REQ_CREDITS), ERR_NO_CREDIT, "no credit");
     trk_ing_req_ready[1] = 1'b1;
     settle();
@@ -628,6 +646,7 @@ module tb_cghn_ingress;
     end
     req_log.delete();
     for (int i = 0; i < REQ_CREDITS - 1; i++) begin
+      expect_error_line(line_t'(32'h610 + i), "error queue hold: held refusal");
       expect_error(c, txid_t'(10 + i), ERR_PARITY, "error queue hold: held refusal");
     end
     expect_quiet("error queue hold");
