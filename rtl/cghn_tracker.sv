@@ -616,6 +616,7 @@ module cghn_tracker
   line_t   bad_ack_line_q[N_CLUSTERS];
   cl_vec_t bad_wdat_q;
   trk_t    bad_wdat_idx_q[N_CLUSTERS];
+  line_t   bad_wdat_line_q[N_CLUSTERS];
   cl_vec_t bad_ack_take;
   cl_vec_t bad_wdat_take;
 
@@ -656,6 +657,14 @@ module cghn_tracker
         bad_wdat_idx_q[c] <= ing_trk_wdat[c].trk_idx;
       end
     end
+
+    // The line of the write's entry as the message arrives, 0 if it is free
+    always_ff @(posedge clk) begin
+      if (wdat_bad && !bad_wdat_q[c]) begin
+        bad_wdat_line_q[c] <= (entry_phase[ing_trk_wdat[c].trk_idx] == PH_FREE) ? '0
+                            : entry_line[ing_trk_wdat[c].trk_idx];
+      end
+    end
   end
 
   // ==========================================================================
@@ -689,7 +698,7 @@ module cghn_tracker
           cluster: SYND_CL_W'(c),
           ident: SYND_IDENT_W'(bad_wdat_idx_q[c]),
           rsvd: '0,
-          line: 32'(entry_line[bad_wdat_idx_q[c]])
+          line: 32'(bad_wdat_line_q[c])
       };
     end
   end
