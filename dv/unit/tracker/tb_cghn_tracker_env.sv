@@ -172,6 +172,12 @@ module tb_cghn_tracker_env
   trk_t         handover_idx_q;
   way_t         handover_way_q;
 
+  // Write data sent again in the retire cycle of one line's entry
+  logic         repeat_on;
+  line_t        repeat_line;
+  int           repeat_cluster;
+  trk_t         repeat_idx;
+
   // Outputs that name one watched line, counted while the watch is on
   logic         watch_on;
   line_t        watch_line;
@@ -867,6 +873,17 @@ module tb_cghn_tracker_env
             end
           endcase
         end
+      end
+
+      // The entry is picked to retire in this cycle, so the message is valid
+      // in its retire cycle, while the entry still holds the line.
+      if (repeat_on && tb_cghn_tracker.dut.retire_pick_valid
+          && (tb_cghn_tracker.dut.entry_line[tb_cghn_tracker.dut.retire_pick_idx] == repeat_line))
+          begin
+        repeat_on  = 1'b0;
+        repeat_idx = tb_cghn_tracker.dut.retire_pick_idx;
+        ing_trk_wdat_valid[repeat_cluster] <= 1'b1;
+        ing_trk_wdat[repeat_cluster] <= '{trk_idx: repeat_idx, state: WDAT_CLEAN};
       end
     end
 
@@ -1749,6 +1766,9 @@ module tb_cghn_tracker_env
         if ((synd_log[i].src == SYN_BAD_COMP_ACK) && (synd_log[i].cluster == 4'd3)
             && (synd_log[i].ident == 12'(idx))) begin
           logged++;
+          if (synd_log[i].line != 32'(line)) begin
+            fail($sformatf("bad CompAck logged with line %h, expected %h", synd_log[i].line, line));
+          end
         end
       end
       if (logged != 1) begin
@@ -1761,6 +1781,122 @@ module tb_cghn_tracker_env
     end
     ack_silent[2] = 1'b0;
     wait_idle("bad CompAck");
+  endtask
+
+  // Exactly one entry of the given source made since the first index, with
+  // the given cluster, identifier and line
+  task automatic check_tracker_entry(int first, synd_src_e src, int cluster, int idx, line_t line,
+                                     string name);
+    int logged;
+    logged = 0;
+    for (int i = first; i < synd_log.size(); i++) begin
+      if (synd_log[i].src == src) begin
+        logged++;
+        if ((synd_log[i].err != ERR_ILLEGAL) || (synd_log[i].cluster != 4'(cluster))
+            || (synd_log[i].ident != 12'(idx)) || (synd_log[i].line != 32'(line))) begin
+          fail($sformatf(
+               "%s: entry cluster %0d ident %0d line %h, expected %0d, %0d and %h",
+               name,
+               synd_log[i].cluster,
+               synd_log[i].ident,
+               synd_log[i].line,
+               cluster,
+               idx,
+               line
+               ));
+        end
+      end
+    end
+    if (logged != 1) begin
+      fail($sformatf("%s: %0d entries of source %s, expected one", name, logged, src.name()));
+    end
+  endtask
+
+  task automatic case_wdat_line();
+    line_t line_idle;
+    line_t line_busy;
+    line_t line_read;
+    int    first;
+    int    waited;
+    int    read_idx;
+    int    free_idx;
+
+    // A write-back of a sharer with clean data is not written, and its data
+    // sent again arrives in the retire cycle. The entry is logged after the
+    // tracker entry is free and still gives the write-back's line.
+    line_idle = make_line(123, 1230);
+    set_model(line_idle, SF_OW, cl_onehot(cl_t'(1)) | cl_onehot(cl_t'(4)), cl_t'(1));
+    wb_state[line_idle] = WDAT_CLEAN;
+    first               = synd_log.size();
+    repeat_line         = line_idle;
+    repeat_cluster      = 4;
+    repeat_on           = 1'b1;
+    send(4, REQ_WRITE_BACK, line_idle);
+    wait_idle("write data again");
+    repeat (8) @(negedge clk);
+    if (repeat_on) begin
+      fail("write data again: the write-back did not retire");
+      repeat_on = 1'b0;
+    end else begin
+      check_tracker_entry(first, SYN_BAD_WDAT, 4, int'(repeat_idx), line_idle, "write data again");
+    end
+
+    // The same with the log held busy by a bad CompAck on a free entry. A
+    // read of another cluster takes the freed entry before the write data
+    // entry is logged.
+    line_busy = make_line(124, 1240);
+    line_read = make_line(125, 1250);
+    set_model(line_busy, SF_OW, cl_onehot(cl_t'(1)) | cl_onehot(cl_t'(4)), cl_t'(1));
+    wb_state[line_busy] = WDAT_CLEAN;
+    first               = synd_log.size();
+    free_idx            = REQ_DEPTH - 1;
+    fen_trk_synd_ready  = 1'b0;
+    schedule(EV_ACK, 1, free_idx, 5, 0);
+    repeat (6) @(negedge clk);
+    if (!trk_fen_synd_valid) begin
+      fail("write data again, log busy: the bad CompAck does not hold the log stage");
+    end
+    repeat_line = line_busy;
+    repeat_on   = 1'b1;
+    send(4, REQ_WRITE_BACK, line_busy);
+    waited = 0;
+    while (repeat_on && (waited < 2000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (repeat_on) begin
+      fail("write data again, log busy: the write-back did not retire");
+      repeat_on = 1'b0;
+    end
+    repeat (2) @(negedge clk);
+    ack_silent[2] = 1'b1;
+    send(2, REQ_READ_SHARED, line_read);
+    repeat (40) @(negedge clk);
+    read_idx = live_index(line_read);
+    if (read_idx != int'(repeat_idx)) begin
+      fail($sformatf(
+           "write data again, log busy: the read took entry %0d, not the freed entry %0d",
+           read_idx,
+           repeat_idx
+           ));
+    end
+    fen_trk_synd_ready = 1'b1;
+    repeat (8) @(negedge clk);
+    check_tracker_entry(first, SYN_BAD_COMP_ACK, 5, free_idx, '0, "bad CompAck on a free entry");
+    check_tracker_entry(first, SYN_BAD_WDAT, 4, int'(repeat_idx), line_busy,
+                        "write data again, log busy");
+    ack_silent[2] = 1'b0;
+    if (read_idx >= 0) begin
+      schedule(EV_ACK, 1, read_idx, 2, 0);
+    end
+    wait_idle("write data again, log busy");
+
+    // Write data for a free entry gives line 0
+    first    = synd_log.size();
+    free_idx = REQ_DEPTH - 2;
+    schedule(EV_WDAT, 1, free_idx, 3, int'(WDAT_CLEAN));
+    repeat (10) @(negedge clk);
+    check_tracker_entry(first, SYN_BAD_WDAT, 3, free_idx, '0, "write data on a free entry");
   endtask
 
   function automatic int live_index(line_t line);
@@ -2292,6 +2428,7 @@ module tb_cghn_tracker_env
     seen_admit_noted      = 0;
     handover_q            = 1'b0;
     watch_on              = 1'b0;
+    repeat_on             = 1'b0;
     watch_count           = 0;
     scrub_spawn_cycle     = 0;
     op_pending            = 1'b0;
@@ -2341,6 +2478,7 @@ module tb_cghn_tracker_env
     case_fenced_owner();
     case_timeout();
     case_bad_ack();
+    case_wdat_line();
     case_retire_line();
     case_retire_set();
     case_retire_scrub();
