@@ -1635,6 +1635,7 @@
   `include "cghn_tests_synd.svh"
   `include "cghn_tests_undecided.svh"
   `include "cghn_tests_logfields.svh"
+  `include "cghn_tests_logprobe.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1749,6 +1750,21 @@
       "log_fence_snp_credit":          test_log_fence_snp_credit();
       "log_fence_waits":               test_log_fence_waits();
       "log_bad_comp_ack":              test_log_bad_comp_ack();
+      "log_probe_parity":              test_log_probe_refusal(FAULT_PARITY);
+      "log_probe_offset":              test_log_probe_refusal(FAULT_OFFSET);
+      "log_probe_quarter":             test_log_probe_refusal(FAULT_QUARTER);
+      "log_probe_no_credit":           test_log_probe_no_credit();
+      "log_probe_dup_id":              test_log_probe_dup_id();
+      "log_probe_error_order":         test_log_probe_error_order();
+      "log_probe_error_then_comp":     test_log_probe_comp(PROBE_ERROR_FIRST);
+      "log_probe_comp_then_error":     test_log_probe_comp(PROBE_TRACKER_FIRST);
+      "log_probe_error_beside_comp":   test_log_probe_comp(PROBE_TOGETHER);
+      "log_probe_illegal":             test_log_probe_illegal();
+      "log_probe_write_grant":         test_log_probe_write_grant();
+      "log_probe_error_then_dat":      test_log_probe_dat(PROBE_ERROR_FIRST);
+      "log_probe_dat_then_error":      test_log_probe_dat(PROBE_TRACKER_FIRST);
+      "log_probe_two_errors":          test_log_probe_two_clusters(1'b1);
+      "log_probe_error_and_comp":      test_log_probe_two_clusters(1'b0);
       "scrub_rate_traffic":            test_scrub_rate_traffic(1'b0);
       "scrub_rate_busy":               test_scrub_rate_traffic(1'b1);
       default: begin
