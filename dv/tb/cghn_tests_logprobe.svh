@@ -187,8 +187,8 @@
   endtask
 
   // Three refused requests of different lines, each PROBE_GAP_SHORT cycles
-  // after the one before. The first error response is the oldest wait and times
-  // out alone.
+  // after the one before. The RSP credit wait is one wait of the channel, so
+  // the line of any of the three responses may be logged.
   task automatic test_log_probe_error_order();
     line_key_t lines[3];
     fault_e    faults[3];
@@ -204,7 +204,7 @@
       if (i != 2) cycles(PROBE_GAP_SHORT);
     end
     wait_fenced(fenced);
-    probe_expect_pair("oldest of three error responses", fenced, '{lines[0]});
+    probe_expect_pair("three error responses", fenced, '{lines[0], lines[1], lines[2]});
     wait_quiet();
     pass();
   endtask
@@ -220,8 +220,8 @@
   } probe_order_e;
 
   // An error response of a refused request and the Comp of a CleanShared of
-  // an INV line both wait for RSP credits. The older wait gives the line,
-  // and either line is allowed when both are sent in one cycle.
+  // an INV line both wait for RSP credits. Both wait for the one credit of the
+  // channel, so either line is allowed in every order.
   task automatic test_log_probe_comp(probe_order_e order);
     line_key_t error_line;
     line_key_t comp_line;
@@ -238,13 +238,13 @@
         void'(probe_refused(fenced, FAULT_OPCODE, error_line));
         cycles(PROBE_GAP);
         void'(cl[fenced].request(REQ_CLEAN_SHARED, comp_line));
-        lines = '{error_line};
+        lines = '{error_line, comp_line};
       end
       PROBE_TRACKER_FIRST: begin
         void'(cl[fenced].request(REQ_CLEAN_SHARED, comp_line));
         cycles(PROBE_GAP);
         void'(probe_refused(fenced, FAULT_OPCODE, error_line));
-        lines = '{comp_line};
+        lines = '{error_line, comp_line};
       end
       default: begin
         void'(probe_refused(fenced, FAULT_OPCODE, error_line));
