@@ -1014,9 +1014,12 @@ Bit  Cause of the fence
 
 Word 1 of a timeout or fence entry holds the line of the wait that timed out,
 one of them when several time out in one cycle, and for bit 11 the granted
-line. A fence caused by a wait other than a snoop is logged as a timeout entry
-followed by the fence entry, and a snoop timeout is logged by itself when it
-happens. A fence for a UD grant is logged by its fence entry alone.
+line. For an RSP credit wait it is the line of one of the responses that wait
+for the credit, and for an error response of a refused request that is the
+request's line, as in its ingress entry. A fence caused by a wait other than a
+snoop is logged as a timeout entry followed by the fence entry, and a snoop
+timeout is logged by itself when it happens. A fence for a UD grant is logged
+by its fence entry alone.
 
 The entry of a refused SRSP flit carries the error code of its ingress check
 (1, 2 or 6), or 0 when the snoop engine refuses it. Timeout and fence entries

@@ -590,7 +590,11 @@ The tracker entries and the snoop engine's entries and send ports take 60%
 of the cells. The per-cluster picks of the line of a timed-out wait, for the
 fence unit's log entries, sit in the tracker and the snoop engine. The
 tracker's picks are counted with the fence unit, whose line registers they
-drive. About half of the ingress flops (6,360 of 12,119) hold the
+drive. A refused request has no tracker entry, so its error record carries the
+line of its ingress entry through the ingress and response error queues, and
+the response unit gives that line to the fence unit when the response waiting
+for an RSP credit is an error response. About half of the ingress flops
+(6,360 of 12,119) hold the
 clusters' WDAT beat FIFOs, four beats of 265 bits for each cluster. Every
 flop FIFO takes one write and one read a cycle, and the RAM wrappers use
 macros from 4,096 bits on. At the default build the largest FIFO is the
