@@ -171,10 +171,11 @@ module cghn_rsp
   // Fence entry lines
   // ==========================================================================
 
-  // The tracker entry of a UD grant at the port, or else of a response that
-  // waits for a credit. The tracker reads its line in the same cycle. A
-  // refused request's error response has no entry, so the fence unit takes
-  // the line from the head of the error queue instead.
+  // The tracker entry of a response that waits for a credit that timed out,
+  // or else of a UD grant at the port. A grant in the cycle of a timeout is
+  // no wait, so it never names the timeout's line. The tracker reads its line
+  // in the same cycle. A refused request's error response has no entry, so
+  // the fence unit takes the line from the head of the error queue instead.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
     logic line_known;
     logic line_error;
@@ -182,17 +183,17 @@ module cghn_rsp
     always_comb begin
       line_known = 1'b1;
       line_error = 1'b0;
-      if (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
-          && (hn_cl_rsp_flit[c].grant == GRANT_UD)) begin
-        rsp_trk_line_idx[c] = hn_cl_rsp_flit[c].trk_idx;
-      end else if (hn_cl_dat_valid[c] && (hn_cl_dat_flit[c].grant == GRANT_UD)) begin
-        rsp_trk_line_idx[c] = hn_cl_dat_flit[c].trk_idx;
-      end else if (datq_timeout[c]) begin
+      if (datq_timeout[c]) begin
         rsp_trk_line_idx[c] = datq_wait_idx[c];
-      end else begin
+      end else if (rspq_timeout[c]) begin
         rsp_trk_line_idx[c] = rspq_wait_idx[c];
         line_known          = rspq_wait_trk[c];
         line_error          = !rspq_wait_trk[c];
+      end else if (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
+          && (hn_cl_rsp_flit[c].grant == GRANT_UD)) begin
+        rsp_trk_line_idx[c] = hn_cl_rsp_flit[c].trk_idx;
+      end else begin
+        rsp_trk_line_idx[c] = hn_cl_dat_flit[c].trk_idx;
       end
     end
 
