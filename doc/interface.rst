@@ -711,8 +711,9 @@ sends none is therefore fenced for write data, which the log records with
 bit 9 of word 0 (section 13.1). A cluster that does not answer at all, or
 answers too late, misses the snoop wait, bit 8.
 
-A snoop that waits for a SNP credit is a downstream-credit wait of its
-cluster, which restarts whenever the home holds a credit of that cluster.
+A response, data or snoop that waits for an RSP, DAT or SNP credit is a
+downstream-credit wait of its cluster and channel, which restarts whenever
+the home holds a credit of that channel.
 The wait for the answers of a snoop starts once the snoop has been sent to
 every target. A cluster that returns its credits and answers within the
 limit is therefore never fenced, however many snoops wait for it.
@@ -1013,10 +1014,10 @@ Bit  Cause of the fence
 ===  ==========================================================================
 
 Word 1 of a timeout or fence entry holds the line of the wait that timed out,
-one of them when several time out in one cycle, and for bit 11 the granted
-line. For an RSP credit wait it is the line of one of the responses that wait
-for the credit, and for an error response of a refused request that is the
-request's line, as in its ingress entry. A fence caused by a wait other than a
+one of them when several time out in one cycle, and for bit 11 alone the
+granted line. For a downstream credit wait it is the line of one of the
+responses or snoops that wait for the credit, and for an error response of a
+refused request that is the request's line, as in its ingress entry. A fence caused by a wait other than a
 snoop is logged as a timeout entry followed by the fence entry, and a snoop
 timeout is logged by itself when it happens. A fence for a UD grant is logged
 by its fence entry alone.
@@ -1120,7 +1121,8 @@ the flit is valid on the port. The tracker's write data entry is made once for
 both beats of a write whose beats passed the ingress check but that the
 tracker no longer expects once both beats are in the data buffer, as when a
 cluster sends the data of one tracker index twice within a few cycles. Its
-identifier holds the tracker index and word 1 the line of that tracker entry.
+identifier holds the tracker index and word 1 the line that the tracker entry
+held when both beats were in the data buffer, or 0 if the entry was free.
 An ingress entry of a refused WDAT beat, with error 7 as well, holds the flit
 header in word 1 instead.
 

@@ -733,11 +733,11 @@ Test                             Stimulus and check                             
                                  and the data of a granted write-back, and joins again after
                                  each: timeout and fence entries with 0x004, 0x004 and
                                  0x002 and the line of the wait
-``log_fence_refused_rsp``        cluster 0 keeps its RSP credits back and sends six           9.1, 9.3, 13.1
+``log_fence_refused_rsp``        F keeps its RSP credits back after four and sends six        9.1, 9.3, 13.1
                                  requests that are refused with error 2, so only error
-                                 responses wait for an RSP credit: word 1 of its fence
-                                 entries holds the line of one of the waiting error
-                                 responses. Default and min builds.
+                                 responses wait for an RSP credit: word 1 of its timeout
+                                 and fence entries holds the line of one of the two
+                                 waiting error responses
 ``log_bad_comp_ack``             CompAcks that the tracker does not expect of the sender, to  13.1
                                  a free index, to another cluster's read awaiting CompAck
                                  and to its write-back awaiting data: error 7, the flit's
