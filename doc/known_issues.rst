@@ -126,11 +126,6 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        ``make test-top``), as does ``log_refusals``, which refuses flits of
        several clusters and channels in the same cycles with the log nearly
        empty.
-   * - Specification and RTL apart on log contents
-     - The line of a response that waits for an RSP credit is logged in word
-       1 of the fence unit's entries, but an error response to a refused
-       request has no tracker entry, so a fence for the RSP credit wait of
-       such a response alone logs line 0.
    * - Snoop timeout index unchecked
      - ``log_fence_snoop`` checks the source, cluster, error code and line
        of the snoop engine's timeout entry. The tracker index that it
@@ -204,6 +199,14 @@ named.
        ``log_fence_snp_credit``, ``log_fence_waits``). A bad CompAck entry
        takes the line of its tracker entry as the flit arrives, or 0 for a
        free entry (``log_bad_comp_ack``).
+   * - Credit waits of error responses logged with line 0
+     - An error response of a refused request carries its request's line
+       through the ingress and response error queues, so a fence for its
+       RSP credit wait logs that line (``log_fence_refused_rsp`` and the
+       ``log_probe_*`` tests at the min and default builds). A UD grant at
+       the port in the cycle of a credit timeout no longer gives the
+       entry its line, and the tracker's bad write data entry takes its
+       line as the data arrives (``tb_cghn_tracker``).
    * - Scrub probe rate at the smallest builds
      - A probe no longer waits for a free scrub slot, the smallest builds
        keep four internal entries, and one cluster may hold an equal share

@@ -738,6 +738,32 @@ Test                             Stimulus and check                             
                                  responses wait for an RSP credit: word 1 of its timeout
                                  and fence entries holds the line of one of the two
                                  waiting error responses
+``log_probe_parity``             one request of F refused for header parity, its error        9.1, 9.3, 13.1
+                                 response waiting for an RSP credit: timeout and fence
+                                 entries with 0x004 and the request's line
+``log_probe_offset``             as ``log_probe_parity``, refused for a nonzero offset        9.1, 13.1
+``log_probe_quarter``            as ``log_probe_parity``, for an address of another quarter   9.1, 13.1
+``log_probe_no_credit``          as ``log_probe_parity``, for a request sent without a REQ    9.1, 13.1
+                                 credit
+``log_probe_dup_id``             as ``log_probe_parity``, for a duplicate ID of a live read   9.1, 13.1
+``log_probe_error_order``        three refused requests 80 cycles apart: the line of one of   9.3, 13.1
+                                 the three
+``log_probe_error_then_comp``    an error response and, 120 cycles later, the Comp of a       9.3, 13.1
+                                 CleanShared wait for RSP credits: either line
+``log_probe_comp_then_error``    as ``log_probe_error_then_comp``, in the other order         9.3, 13.1
+``log_probe_error_beside_comp``  as ``log_probe_error_then_comp``, sent in one cycle          9.3, 13.1
+``log_probe_error_then_dat``     an error response waits for an RSP credit and, 120 cycles    9.3, 13.1
+                                 later, a CompData for DAT credits: the error's line
+``log_probe_dat_then_error``     as ``log_probe_error_then_dat``, in the other order: the     9.3, 13.1
+                                 read's line
+``log_probe_illegal``            an error 7 response waits for an RSP credit: its line        9.3, 13.1
+``log_probe_write_grant``        the write grant of a WriteBackFull waits for an RSP credit:  9.3, 13.1
+                                 its line, with 0x004 or 0x006
+``log_probe_two_errors``         two clusters are fenced in one window, each for an error     9.3, 13.1
+                                 response's RSP credit wait: each cluster's entries carry
+                                 its own line
+``log_probe_error_and_comp``     as ``log_probe_two_errors``, with a Comp waiting at one      9.3, 13.1
+                                 cluster
 ``log_bad_comp_ack``             CompAcks that the tracker does not expect of the sender, to  13.1
                                  a free index, to another cluster's read awaiting CompAck
                                  and to its write-back awaiting data: error 7, the flit's
