@@ -42,6 +42,8 @@ module cghn_ing_wdat_track
         };
   end
 
+  // Each line reads completion from its own flags, so that its next state
+  // does not wait for the mux over every line that complete takes.
   always_comb begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
       seen_d[i] = seen_q[i];
@@ -49,7 +51,7 @@ module cghn_ing_wdat_track
       last_state_d[i] = last_state_q[i];
       for (int c = 0; c < N_CLUSTERS; c++) begin
         if (ing_wr_fire[c] && (ing_dbuf_wr[c].trk_idx == trk_t'(i))) begin
-          if (complete[c]) begin
+          if (seen_q[i][~ing_dbuf_wr[c].beat]) begin
             seen_d[i] = '0;
           end else begin
             seen_d[i][ing_dbuf_wr[c].beat] = 1'b1;
