@@ -260,9 +260,21 @@ module cghn_tracker
   end
 
   // Retire cycle. The entry is still intact and is read for the broadcast.
-  assign retire_set        = line_set(entry_line[retire_idx_q]);
+  // The set and quota of the broadcast are read through the registered
+  // one-hot grant, because the decode of the index lay on the longest path
+  // into the entries.
+  always_comb begin
+    retire_set   = '0;
+    retire_quota = '0;
+    for (int i = 0; i < TRK_DEPTH; i++) begin
+      if (retire_grant_q[i]) begin
+        retire_set   = retire_set | line_set(entry_line[i]);
+        retire_quota = retire_quota | entry_quota_clusters[i];
+      end
+    end
+  end
+
   assign retire_internal   = retire_valid_q && (retire_idx_q >= trk_t'(REQ_DEPTH));
-  assign retire_quota      = entry_quota_clusters[retire_idx_q];
   assign retire_way_valid  = entry_way_valid[retire_idx_q];
   assign retire_way        = entry_way[retire_idx_q];
   assign retire_succ_valid = retire_valid_q && entry_succ_valid[retire_idx_q];
