@@ -573,37 +573,36 @@ unit are listed as between units. The total is the cell count that
 =========================  =========  ========  ======
 Unit                           Cells     Flops  Macros
 =========================  =========  ========  ======
-Ingress checker               45,062    12,119       0
-Transaction tracker           94,038    11,531       0
-Snoop filter                  14,367     1,666      12
-Snoop engine                  96,334    10,476       0
-Scrubber                       4,360       968       0
-Memory port                   20,392     5,074       0
-Data buffer                    5,965        42       8
-Response return               12,173     3,090       0
-Fence and error control       14,813     1,498       0
-Registers                      2,743       362       0
+Ingress checker               47,071    12,503       0
+Transaction tracker          101,763    11,723       0
+Snoop filter                  14,103     1,666      12
+Snoop engine                  95,509    10,476       0
+Scrubber                       4,346       966       0
+Memory port                   20,401     5,074       0
+Data buffer                    6,041        42       8
+Response return               13,048     3,474       0
+Fence and error control       15,164     1,498       0
+Registers                      2,733       362       0
 Reset synchronizer                 4         2       0
-Between units                  1,113         0       0
-Total                        311,364    46,828      20
+Between units                  1,086         0       0
+Total                        321,269    47,786      20
 =========================  =========  ========  ======
 
-The tracker entries and the snoop engine's entries and send ports take 60%
-of the cells. The per-cluster picks of the line of a timed-out wait, for the
+The tracker entries and the snoop engine's entries and send ports take 60% of
+the cells. The per-cluster picks of the line of a timed-out wait, for the
 fence unit's log entries, sit in the tracker and the snoop engine. The
 tracker's picks are counted with the fence unit, whose line registers they
-drive. A refused request has no tracker entry, so its error record carries the
-line of its ingress entry through the ingress and response error queues, and
-the response unit gives that line to the fence unit when the response waiting
-for an RSP credit is an error response. About half of the ingress flops
-(6,360 of 12,119) hold the
-clusters' WDAT beat FIFOs, four beats of 265 bits for each cluster. Every
-flop FIFO takes one write and one read a cycle, and the RAM wrappers use
-macros from 4,096 bits on. At the default build the largest FIFO is the
-memory port's read queue of 64 entries of 38 bits (2,432 bits), so no flop
-array of one write and one read a cycle is past the threshold. At the max
-build that queue holds 128 entries of 39 bits (4,992 bits), which is past
-it, and it stays in flops. Its head is compared with the write table in the
-cycle that it is read, and a wrapper gives its word a cycle after the
-address.
+drive. A refused request has no tracker entry, so its error record carries
+the line of its ingress entry through the ingress and response error queues,
+and the response unit gives that line to the fence unit when the response
+waiting for an RSP credit is an error response. About half of the ingress
+flops (6,360 of 12,503) hold the clusters' WDAT beat FIFOs, four beats of 265
+bits for each cluster. Every flop FIFO takes one write and one read a cycle,
+and the RAM wrappers use macros from 4,096 bits on. At the default build the
+largest FIFO is the memory port's read queue of 64 entries of 38 bits (2,432
+bits), so no flop array of one write and one read a cycle is past the
+threshold. At the max build that queue holds 128 entries of 39 bits (4,992
+bits), which is past it, and it stays in flops. Its head is compared with the
+write table in the cycle that it is read, and a wrapper gives its word a
+cycle after the address.
 

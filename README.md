@@ -144,8 +144,8 @@ otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss 
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
 | Healthy snoop wait beside a cluster short of SNP credits, idle block | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
-| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +36.1 ps | `make synth` |
-| Cells at the default build | | 311,364 | `make synth` |
+| Worst setup slack at 333 MHz, slow corner | 0 ps or more | -87.8 ps (missed, see the known issues) | `make synth` |
+| Cells at the default build | | 321,269 | `make synth` |
 | Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 1,040.4 ps and 1,436.9 ps | `make pnr` |
 | Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 47.8 ps and 19.1 ps | `make pnr` |
 | Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 1,115.6 ps and 1,436.9 ps | `make pnr` |
