@@ -1635,6 +1635,7 @@
   `include "cghn_tests_synd.svh"
   `include "cghn_tests_undecided.svh"
   `include "cghn_tests_logfields.svh"
+  `include "cghn_tests_logreview.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1749,6 +1750,9 @@
       "log_fence_snp_credit":          test_log_fence_snp_credit();
       "log_fence_waits":               test_log_fence_waits();
       "log_bad_comp_ack":              test_log_bad_comp_ack();
+      "log_fence_credit_ud":           test_log_fence_credit_ud();
+      "log_fence_same_tick":           test_log_fence_same_tick();
+      "log_bad_wdat_line":             test_log_bad_wdat_line();
       "scrub_rate_traffic":            test_scrub_rate_traffic(1'b0);
       "scrub_rate_busy":               test_scrub_rate_traffic(1'b1);
       default: begin
