@@ -1636,6 +1636,7 @@
   `include "cghn_tests_undecided.svh"
   `include "cghn_tests_logfields.svh"
   `include "cghn_tests_logprobe.svh"
+  `include "cghn_tests_logreview.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1766,6 +1767,9 @@
       "log_probe_dat_then_error":      test_log_probe_dat(PROBE_TRACKER_FIRST);
       "log_probe_two_errors":          test_log_probe_two_clusters(1'b1);
       "log_probe_error_and_comp":      test_log_probe_two_clusters(1'b0);
+      "log_fence_credit_ud":           test_log_fence_credit_ud();
+      "log_fence_same_tick":           test_log_fence_same_tick();
+      "log_bad_wdat_line":             test_log_bad_wdat_line();
       "scrub_rate_traffic":            test_scrub_rate_traffic(1'b0);
       "scrub_rate_busy":               test_scrub_rate_traffic(1'b1);
       default: begin
