@@ -764,6 +764,17 @@ Test                             Stimulus and check                             
                                  its own line
 ``log_probe_error_and_comp``     as ``log_probe_two_errors``, with a Comp waiting at one      9.3, 13.1
                                  cluster
+``log_fence_credit_ud``          a UD grant of F leaves on DAT or RSP within ten cycles       9.3, 13.1
+                                 before an RSP or DAT credit wait of another line times out
+                                 (``TIMEOUT`` 64): timeout and fence entries with 0x004 and
+                                 the line of the wait
+``log_fence_same_tick``          a snoop or CompAck wait and an RSP credit wait of F time     9.3, 13.1
+                                 out in one tick (``TIMEOUT`` 1,024): the fence unit's
+                                 entries carry both bits
+``log_bad_wdat_line``            F sends the data of a write-back that is not written twice,  13.1
+                                 with the log idle and busy and another cluster's read
+                                 taking the freed entry: the tracker's entry carries the
+                                 write-back's line
 ``log_bad_comp_ack``             CompAcks that the tracker does not expect of the sender, to  13.1
                                  a free index, to another cluster's read awaiting CompAck
                                  and to its write-back awaiting data: error 7, the flit's

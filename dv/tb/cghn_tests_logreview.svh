@@ -109,7 +109,7 @@
   endtask
 
   // As log_expect_entry, with word 1 any of the lines
-  function automatic void log_expect_line_among(string what, logic [31:0] word0,
+  function automatic void review_expect_entry_among(string what, logic [31:0] word0,
                                                 logic [31:0] word1, synd_src_e source, err_e err,
                                                 int cluster, int ident, line_key_t lines[$]);
     string names;
@@ -366,10 +366,10 @@
                      what, cluster, snoop_trk));
     end
     both = '{snooped, waited};
-    log_expect_line_among({what, ", fence unit's timeout entry after the snoop engine's ",
+    review_expect_entry_among({what, ", fence unit's timeout entry after the snoop engine's ",
                            "(both waits timed out in one tick)"}, word0[unit], word1[unit],
                           SYN_TIMEOUT, ERR_NONE, cluster, LOG_WAIT_SNOOP | LOG_WAIT_CREDIT, both);
-    log_expect_line_among({what, ", fence entry after the snoop engine's timeout entry ",
+    review_expect_entry_among({what, ", fence entry after the snoop engine's timeout entry ",
                            "(both waits timed out in one tick)"}, word0[fence], word1[fence],
                           SYN_FENCE, ERR_NONE, cluster, LOG_WAIT_SNOOP | LOG_WAIT_CREDIT, both);
     return 1'b1;
@@ -482,9 +482,9 @@
                        word0[1], word1[1]));
       end
     endcase
-    log_expect_line_among({what, ", timeout entry"}, word0[0], word1[0], SYN_TIMEOUT, ERR_NONE,
+    review_expect_entry_among({what, ", timeout entry"}, word0[0], word1[0], SYN_TIMEOUT, ERR_NONE,
                           fenced, ident, lines);
-    log_expect_line_among({what, ", fence entry"}, word0[1], word1[1], SYN_FENCE, ERR_NONE,
+    review_expect_entry_among({what, ", fence entry"}, word0[1], word1[1], SYN_FENCE, ERR_NONE,
                           fenced, ident, lines);
     same_tick = ident == (LOG_WAIT_DATA | LOG_WAIT_CREDIT);
     $display("TIMED CompAck and credit round %0d, phase %0d: identifier %h", round, phase,
