@@ -130,9 +130,11 @@ of dirty data granted to a cluster after its `coh_req` fell, the delay of
 other clusters' snoops by a cluster that keeps its SNP credits back, and
 dropped error responses. Since then a request of a fenced cluster that had
 not been decided at the fence is discarded, the fence unit's log entries
-carry the line of the wait, a SNP credit wait fences as a downstream-credit
-wait, a scrub probe no longer waits for a free scrub slot, and the port delays
-follow the neighbours' clock at both corners. Each figure below names the
+carry the line of the wait, that of a refused request's error response
+included, the tracker's bad write data entry keeps the line it had when the
+data arrived, a SNP credit wait fences as a downstream-credit wait, a scrub
+probe no longer waits for a free scrub slot, and the port delays follow the
+neighbours' clock at both corners. Each figure below names the
 make target that measured it, on the present RTL unless the row says
 otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss and open weakness.
 
@@ -146,11 +148,11 @@ otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss 
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
 | Worst setup slack at 333 MHz, slow corner | 0 ps or more | -87.8 ps (missed, see the known issues) | `make synth` |
 | Cells at the default build | | 321,269 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 1,040.4 ps and 1,436.9 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 47.8 ps and 19.1 ps | `make pnr` |
-| Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 1,115.6 ps and 1,436.9 ps | `make pnr` |
-| Layout, 16-entry tracker: output hold slack, slow and fast corner | 0 ps or more | 81.6 ps and 21.3 ps | `make pnr` |
-| Layout, 16-entry tracker: hold buffers | | 1,731 | `make pnr` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 953.9 ps and 1,368.7 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 35.3 ps and 18.3 ps | `make pnr` |
+| Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 966.3 ps and 1,368.7 ps | `make pnr` |
+| Layout, 16-entry tracker: output hold slack, slow and fast corner | 0 ps or more | 85.0 ps and 25.7 ps | `make pnr` |
+| Layout, 16-entry tracker: hold buffers | | 666 | `make pnr` |
 | Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
@@ -166,13 +168,13 @@ uncertainty (50 ps and 10 ps) and counts every port delay from the
 neighbours' clock, which is taken to reach their registers when this
 block's clock reaches its own, at each corner (`doc/interface.rst`, section
 4.1). The layout references the port delays to a clock pin of the block's
-tree, where the clock arrived 331 to 357 ps after the edge at the slow
-corner and 195 to 210 ps at the fast one. Synthesis, which has no tree,
+tree, where the clock arrived 372 to 405 ps after the edge at the slow
+corner and 224 to 243 ps at the fast one. Synthesis, which has no tree,
 takes them from a virtual clock at the registers. Both proofs of the run in
 the table passed within a wall budget of 2,400 s
 (`make pnr LEC_WALL_SECONDS=2400`), and `make gates` passed on that
 netlist. The layout's synthesis of the 16-entry tracker build counted
-156,845 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
+161,506 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
 for a hold report (`syn/layout_hold_report.tcl`). It is outside the build
 and CI, takes the layout configuration of the commit it is run at, and was
 not run on the present RTL.
