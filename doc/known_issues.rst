@@ -70,11 +70,8 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
      - ``make regress`` (seeds 1 to 10 of every line of
        ``dv/tests/regress.list``) was run in Verilator alone, with a wall
        limit of 3,000 s a run. Every run passed, 80 of 80 at the min build,
-       90 of 90 at the default and mid builds and 90 of 90 at the max build.
-       The mid runs were made on the present RTL. The others were made
-       before the last change of the internal entries that one cluster may
-       hold, which leaves the parameters of the min, default and max builds
-       as they were. The four-state simulator's sweep and the slice's
+       90 of 90 at the default and mid builds and 90 of 90 at the max build,
+       all on the present RTL. The four-state simulator's sweep and the slice's
        list were not run. A four-state run at the max build takes 5 to 15
        minutes of wall time on a loaded machine, so the whole four-state
        list wants an idle machine for several hours.
