@@ -112,21 +112,8 @@
   function automatic void review_expect_entry_among(string what, logic [31:0] word0,
                                                 logic [31:0] word1, synd_src_e source, err_e err,
                                                 int cluster, int ident, line_key_t lines[$]);
-    string names;
-    bit    found;
-    names = "";
-    found = 1'b0;
-    foreach (lines[i]) begin
-      names = {names, $sformatf(" %h", lines[i])};
-      if (word1 == 32'(lines[i])) found = 1'b1;
-    end
-    if (!found) begin
-      fail($sformatf({"%s: entry %h %h (source %0d error %0d cluster %0d ident %h), expected ",
-                      "source %0d error %0d cluster %0d ident %h word 1 among%s"}, what, word0,
-                     word1, word0[31:28], word0[27:24], word0[23:20], word0[19:8], source, err,
-                     cluster, ident, names));
-    end
-    log_expect_entry(what, word0, word1, source, err, cluster, ident, line_key_t'(word1));
+    log_expect_line_among(what, word1, lines);
+    log_expect_fields(what, word0, source, err, cluster, ident);
   endfunction
 
   // Syndrome entries of a cluster once every entry made has been logged
