@@ -322,7 +322,7 @@ both simulators at commit 09da4dc, and all 228 runs passed.
 3 Unit testbenches
 ==================
 
-Two units have their own testbench in ``dv/slc/unit``. Each runs under
+Three units have their own testbench in ``dv/slc/unit``. Each runs under
 ``make test`` with seed 1 in both simulators, with its unit's bound checker,
 and passes when it prints ``PASS``. Each also fails when a case that it
 counts was never reached.
@@ -349,6 +349,14 @@ one invalidate after a failed fill), the log entries, retirement, the
 responses against ID order, and the lock CAM against its model. It must
 reach fills, failed fills, walk write-backs, walk holds and at least 100
 lock checks.
+
+``tb_cghn_slc_maint`` joins the maintenance unit and the register block,
+with models of the tag pipeline and the memory port's write responses. It
+runs between 8 and 48 walks of random kinds and reads ``MAINT_STATUS``,
+``IRQ_STATUS`` and ``STATUS``, or writes ``MAINT_CMD``, at moving distances
+from each walk's end, until each of these accesses has fallen in the first
+cycle after the end. Every read is compared with a model in which ``BUSY``
+clears in the cycle in which ``DONE`` and ``IRQ_STATUS.WALK_DONE`` are set.
 
 4 Tests
 =======

@@ -257,14 +257,9 @@ module cghn_slc_maint
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mnt_reg_done <= 1'b0;
-    end else begin
-      mnt_reg_done <= drain_done;
-    end
-  end
-
+  // Done leaves in the last busy cycle, not from a flop, so that the
+  // registers set DONE and WALK_DONE on the edge that clears BUSY.
+  assign mnt_reg_done = drain_done;
   assign mnt_reg_busy = (state_q == MNT_ISSUE) || (state_q == MNT_WAIT) || (state_q == MNT_DRAIN);
   assign mnt_reg_init_done = init_done_q;
   assign mnt_ing_init_done = init_done_q;

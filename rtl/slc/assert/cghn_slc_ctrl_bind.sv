@@ -20,6 +20,8 @@ bind cghn_slc_regs cghn_slc_regs_chk u_cghn_slc_regs_chk (
     .reg_mnt_cmd_part (reg_mnt_cmd_part),
     .mnt_reg_busy     (mnt_reg_busy),
     .mnt_reg_init_done(mnt_reg_init_done),
+    .maint_done_q     (maint_done_q),
+    .irq_walk_done_q  (irq_status_q[IRQ_WALK_DONE]),
     .log_count        (log_count)
 );
 

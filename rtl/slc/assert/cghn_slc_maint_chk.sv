@@ -151,8 +151,15 @@ module cghn_slc_maint_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
     mnt_reg_done |-> walk_open_q && !walk_flight_q && (int'(first_count_q) == SETS)
-        && !mnt_reg_busy)
+        && mnt_reg_busy)
   else $error("cghn_slc_maint: walk done early");
+
+  // Busy falls on the edge after done
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_reg_done |=> !mnt_reg_busy)
+  else $error("cghn_slc_maint: busy held past the walk end");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(mnt_reg_busy) |-> $past(mnt_reg_done))
+  else $error("cghn_slc_maint: busy fell without the walk end");
 
   assert property (@(posedge clk) disable iff (!rst_n) mnt_reg_done |-> walk_writes_q == 0)
   else $error("cghn_slc_maint: walk done before the B of every walk write-back");

@@ -27,6 +27,8 @@ module cghn_slc_regs_chk
     input pidx_t                        reg_mnt_cmd_part,
     input logic                         mnt_reg_busy,
     input logic                         mnt_reg_init_done,
+    input logic                         maint_done_q,
+    input logic                         irq_walk_done_q,
     input logic       [LOG_COUNT_W-1:0] log_count
 );
 
@@ -86,6 +88,31 @@ module cghn_slc_regs_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) reg_mnt_cmd_valid |=> !reg_mnt_cmd_valid)
   else $error("cghn_slc_regs: command longer than a cycle");
+
+  // ==========================================================================
+  // Walk end
+  // ==========================================================================
+
+  // A read sees BUSY clear in the same cycle as DONE and WALK_DONE set
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      mnt_reg_busy
+  ) |-> $rose(
+      maint_done_q
+  ) && irq_walk_done_q)
+  else $error("cghn_slc_regs: BUSY fell without DONE and WALK_DONE");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(maint_done_q) |-> $fell(mnt_reg_busy))
+  else $error("cghn_slc_regs: DONE set apart from the fall of BUSY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      irq_walk_done_q
+  ) |-> $fell(
+      mnt_reg_busy
+  ))
+  else $error("cghn_slc_regs: WALK_DONE set apart from the fall of BUSY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_reg_busy |-> !maint_done_q)
+  else $error("cghn_slc_regs: DONE set while a walk runs");
 
   // ==========================================================================
   // Syndrome log and outputs
