@@ -140,16 +140,6 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        ``make test-top``), as does ``log_refusals``, which refuses flits of
        several clusters and channels in the same cycles with the log nearly
        empty.
-   * - Causes of one tick split across two cycles
-     - An RSP or DAT credit timeout reaches the fence unit in the cycle of
-       the tick, and the tracker's and snoop engine's timeouts of the same
-       tick a cycle later, when the cluster is already fenced. The fence
-       unit's timeout and fence entries then carry bit 10 alone, without
-       bit 8 of a snoop or bit 9 of a CompAck or write data wait that timed
-       out in the same tick, and such a CompAck or write data timeout is
-       logged nowhere. ``log_fence_same_tick`` (min and default builds)
-       fails on this and is listed in ``dv/tests/known_fail.list``. The RTL
-       was not changed.
    * - Snoop timeout index unchecked
      - ``log_fence_snoop`` checks the source, cluster, error code and line
        of the snoop engine's timeout entry. The tracker index that it

@@ -106,6 +106,11 @@ Message                            Handshake    Meaning
 ``fen_reg_synd_drop``              event        a syndrome entry dropped at the full log
 =================================  ===========  ===========================================================
 
+The timeouts that fence a cluster are events of this kind. The tracker, the
+snoop engine and the response unit each raise the timeouts of a tick from
+flops in the cycle after the tick, with the line of one of the waits, so
+the fence unit takes every wait of one tick into a single fence entry.
+
 4 Snoop filter
 ==============
 

@@ -156,8 +156,6 @@ module cghn_rsp
     );
   end
 
-  assign rsp_fen_timeout = rspq_timeout | datq_timeout;
-
   // A UD grant at the port, from its Comp or the first beat of its CompData
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_unique_dirty
     assign rsp_fen_unique_dirty[c] =
@@ -171,24 +169,53 @@ module cghn_rsp
   // Fence entry lines
   // ==========================================================================
 
-  // The tracker entry of a response that waits for a credit that timed out,
-  // or else of a UD grant at the port. A grant in the cycle of a timeout is
-  // no wait, so it never names the timeout's line. The tracker reads its line
-  // in the same cycle. A refused request's error response has no entry, so
-  // the fence unit takes the line from the head of the error queue instead.
+  // Credit timeouts are raised in the cycle after their tick, as the tracker
+  // and the snoop engine raise theirs, so that the fence unit sees every wait
+  // of one tick together. The waiting response is taken at the tick, and the
+  // tracker reads the line of its entry in the cycle after. An error response
+  // of a refused request has no entry and keeps the line from its queue. A
+  // timeout takes the line ahead of a UD grant of the same cycle.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
-    logic line_known;
-    logic line_error;
+    logic  timeout_s0;
+    logic  wait_trk_s0;
+    trk_t  wait_idx_s0;
+    logic  timeout_s1;
+    logic  wait_trk_s1;
+    trk_t  wait_idx_s1;
+    line_t wait_line_s1;
 
+    // Waiting response at the tick
+    assign timeout_s0  = rspq_timeout[c] || datq_timeout[c];
+    assign wait_trk_s0 = datq_timeout[c] || rspq_wait_trk[c];
+    assign wait_idx_s0 = datq_timeout[c] ? datq_wait_idx[c] : rspq_wait_idx[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        timeout_s1 <= 1'b0;
+      end else begin
+        timeout_s1 <= timeout_s0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_trk_s1 <= 1'b0;
+      end else if (timeout_s0) begin
+        wait_trk_s1 <= wait_trk_s0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (timeout_s0) begin
+        wait_idx_s1  <= wait_idx_s0;
+        wait_line_s1 <= rspq_wait_line[c];
+      end
+    end
+
+    // Line offer
     always_comb begin
-      line_known = 1'b1;
-      line_error = 1'b0;
-      if (datq_timeout[c]) begin
-        rsp_trk_line_idx[c] = datq_wait_idx[c];
-      end else if (rspq_timeout[c]) begin
-        rsp_trk_line_idx[c] = rspq_wait_idx[c];
-        line_known          = rspq_wait_trk[c];
-        line_error          = !rspq_wait_trk[c];
+      if (timeout_s1) begin
+        rsp_trk_line_idx[c] = wait_idx_s1;
       end else if (hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
           && (hn_cl_rsp_flit[c].grant == GRANT_UD)) begin
         rsp_trk_line_idx[c] = hn_cl_rsp_flit[c].trk_idx;
@@ -197,9 +224,10 @@ module cghn_rsp
       end
     end
 
-    assign rsp_trk_line_valid[c] = line_known && (rsp_fen_timeout[c] || rsp_fen_unique_dirty[c]);
-    assign rsp_fen_err_line_valid[c] = line_error && rspq_timeout[c];
-    assign rsp_fen_err_line[c] = rspq_wait_line[c];
+    assign rsp_fen_timeout[c]        = timeout_s1;
+    assign rsp_trk_line_valid[c]     = timeout_s1 ? wait_trk_s1 : rsp_fen_unique_dirty[c];
+    assign rsp_fen_err_line_valid[c] = timeout_s1 && !wait_trk_s1;
+    assign rsp_fen_err_line[c]       = wait_line_s1;
   end
 
   // ==========================================================================

@@ -56,8 +56,16 @@ bind cghn_rsp cghn_rsp_chk u_cghn_rsp_chk (
     .rsp_dbuf_rd           (rsp_dbuf_rd),
     .dbuf_rsp_rd_ready     (dbuf_rsp_rd_ready),
     .dbuf_rsp_rd_data_valid(dbuf_rsp_rd_data_valid),
+    .rspq_timeout          (rspq_timeout),
+    .datq_timeout          (datq_timeout),
+    .rspq_wait_trk         (rspq_wait_trk),
+    .rspq_wait_idx         (rspq_wait_idx),
+    .rspq_wait_line        (rspq_wait_line),
+    .datq_wait_idx         (datq_wait_idx),
     .rsp_fen_timeout       (rsp_fen_timeout),
+    .rsp_fen_unique_dirty  (rsp_fen_unique_dirty),
     .rsp_trk_line_valid    (rsp_trk_line_valid),
+    .rsp_trk_line_idx      (rsp_trk_line_idx),
     .rsp_fen_err_line_valid(rsp_fen_err_line_valid),
     .rsp_fen_err_line      (rsp_fen_err_line)
 );

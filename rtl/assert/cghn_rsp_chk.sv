@@ -27,8 +27,16 @@ module cghn_rsp_chk
     input dbuf_rd_t  rsp_dbuf_rd           [N_CLUSTERS],
     input cl_vec_t   dbuf_rsp_rd_ready,
     input cl_vec_t   dbuf_rsp_rd_data_valid,
+    input cl_vec_t   rspq_timeout,
+    input cl_vec_t   datq_timeout,
+    input cl_vec_t   rspq_wait_trk,
+    input trk_t      rspq_wait_idx         [N_CLUSTERS],
+    input line_t     rspq_wait_line        [N_CLUSTERS],
+    input trk_t      datq_wait_idx         [N_CLUSTERS],
     input cl_vec_t   rsp_fen_timeout,
+    input cl_vec_t   rsp_fen_unique_dirty,
     input cl_vec_t   rsp_trk_line_valid,
+    input trk_t      rsp_trk_line_idx      [N_CLUSTERS],
     input cl_vec_t   rsp_fen_err_line_valid,
     input line_t     rsp_fen_err_line      [N_CLUSTERS]
 );
@@ -63,6 +71,13 @@ module cghn_rsp_chk
     int       dat_held_q;
     dbuf_rd_t read;
     dbuf_rd_t read_q;
+    logic     tick_timeout;
+    logic     tick_timeout_q;
+    logic     tick_trk_q;
+    trk_t     tick_idx_q;
+    line_t    tick_line_q;
+    logic     grant_rsp;
+    logic     grant_dat;
 
     // Previous value kept by hand, for $stable on a generate-local signal
     // is not sampled correctly by every simulator
@@ -124,6 +139,52 @@ module cghn_rsp_chk
         rsp_fen_err_line[c]
     ))
     else $error("cghn_rsp: cluster %0d error response line without a timeout", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_trk_line_valid[c] |-> rsp_fen_timeout[c] || rsp_fen_unique_dirty[c])
+    else $error("cghn_rsp: cluster %0d tracker line without a cause", c);
+
+    // Credit timeouts of a tick, with the response that waited at the tick
+    assign tick_timeout = rspq_timeout[c] || datq_timeout[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tick_timeout_q <= 1'b0;
+      end else begin
+        tick_timeout_q <= tick_timeout;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      tick_trk_q  <= datq_timeout[c] || rspq_wait_trk[c];
+      tick_idx_q  <= datq_timeout[c] ? datq_wait_idx[c] : rspq_wait_idx[c];
+      tick_line_q <= rspq_wait_line[c];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_fen_timeout[c] == tick_timeout_q)
+    else $error("cghn_rsp: cluster %0d credit timeout not in the cycle after its tick", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tick_timeout_q && tick_trk_q |-> rsp_trk_line_valid[c] && (rsp_trk_line_idx[c] == tick_idx_q))
+    else $error("cghn_rsp: cluster %0d credit timeout without the tracker entry that waited", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tick_timeout_q && !tick_trk_q |-> rsp_fen_err_line_valid[c]
+      && (rsp_fen_err_line[c] == tick_line_q))
+    else $error("cghn_rsp: cluster %0d credit timeout without the error line that waited", c);
+
+    // A UD grant without a timeout names its own entry
+    assign grant_rsp = hn_cl_rsp_valid[c] && (hn_cl_rsp_flit[c].op == RSP_COMP)
+        && (hn_cl_rsp_flit[c].grant == GRANT_UD)
+        && (rsp_trk_line_idx[c] == hn_cl_rsp_flit[c].trk_idx);
+    assign grant_dat = hn_cl_dat_valid[c] && (hn_cl_dat_flit[c].beat == '0)
+        && (hn_cl_dat_flit[c].grant == GRANT_UD)
+        && (rsp_trk_line_idx[c] == hn_cl_dat_flit[c].trk_idx);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fen_unique_dirty[c] && !rsp_fen_timeout[c] |-> rsp_trk_line_valid[c]
+      && (grant_rsp || grant_dat))
+    else $error("cghn_rsp: cluster %0d UD grant without its own line", c);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -7,6 +7,7 @@ module tb_cghn_fence;
 
   localparam int unsigned SEED = 1;
   localparam int unsigned TICK_TIMEOUT = 64;
+  localparam int unsigned AGE_TICKS = 2 ** AGE_W;
 
   // ==========================================================================
   // Design under test
@@ -192,12 +193,12 @@ module tb_cghn_fence;
   );
 
   // Tracker line model: a tracker timeout first, then the entry that the
-  // response unit names for its own UD grants, else the driven line
+  // response unit names, else the driven line
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (trk_fen_timeout[c]) begin
         trk_fen_line[c] = trk_fen_timeout_line[c];
-      end else if (rsp_unit_unique_dirty[c] && rsp_unit_line_valid[c]) begin
+      end else if (rsp_unit_line_valid[c]) begin
         trk_fen_line[c] = trk_rsp_entry_line[rsp_unit_line_idx[c]];
       end else begin
         trk_fen_line[c] = rsp_fen_line[c];
@@ -419,6 +420,39 @@ module tb_cghn_fence;
     cl_hn_coh_req[c] = 1'b1;
     cycles(REQ_CREDITS + 3);
     expect_state(c, COH_JOINED, "rejoin for a log case");
+  endtask
+
+  // A tracker response handed to the response unit, not waited for
+  task automatic push_resp(input int c, input resp_kind_e kind, input grant_e grant,
+                           input trk_t idx);
+    trk_rsp_req = '{
+        cluster: cl_t'(c),
+        kind: kind,
+        error: 1'b0,
+        err: ERR_NONE,
+        txn_id: txid_t'(idx),
+        trk_idx: idx,
+        grant: grant,
+        final_resp: 1'b1
+    };
+    while (!rsp_trk_req_ready[c]) begin
+      @(negedge clk);
+    end
+    trk_rsp_req_valid = 1'b1;
+    @(negedge clk);
+    trk_rsp_req_valid = 1'b0;
+  endtask
+
+  // Returns in the cycle of the n-th tick from now
+  task automatic wait_ticks(input int n);
+    int seen;
+    seen = 0;
+    while (seen < n) begin
+      @(negedge clk);
+      if (fen_all_tick) begin
+        seen++;
+      end
+    end
   endtask
 
   // An error response of a refused request, handed to the response unit
@@ -852,6 +886,119 @@ module tb_cghn_fence;
                  "error response credit timeout: fence entry");
     if (fen_reg_synd_valid) begin
       fail("error response credit timeout: a third log entry");
+    end
+
+    // The response unit raises a credit timeout in the cycle after its tick,
+    // with the line of the response's tracker entry. A wait that starts just
+    // after a tick times out at the tick that ends its eighth period.
+    unfence_after_reset(5);
+    wait_ticks(1);
+    push_resp(5, RESP_COMP, GRANT_UC, trk_t'(9));
+    wait_ticks(AGE_TICKS);
+    expect_state(5, COH_JOINED, "RSP credit timeout: tick cycle");
+    @(negedge clk);
+    expect_state(5, COH_JOINED, "RSP credit timeout: cycle after the tick");
+    @(negedge clk);
+    expect_state(5, COH_FENCED, "RSP credit timeout: fence");
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 5, 12'h004, line_t'(32'h0005_0009),
+                 "RSP credit timeout: timeout entry");
+    expect_entry(SYN_FENCE, 5, 12'h004, line_t'(32'h0005_0009), "RSP credit timeout: fence entry");
+
+    // A tracker CompAck or write-data wait that times out at the same tick
+    // as a RSP credit wait joins its fence
+    unfence_after_reset(1);
+    wait_ticks(1);
+    push_resp(1, RESP_COMP, GRANT_UC, trk_t'(9));
+    wait_ticks(AGE_TICKS);
+    @(negedge clk);
+    trk_fen_timeout[1] = 1'b1;
+    @(negedge clk);
+    trk_fen_timeout[1] = 1'b0;
+    expect_state(1, COH_FENCED, "credit and CompAck in one tick");
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 1, 12'h006, line_t'(32'h0002_0001),
+                 "credit and CompAck in one tick: timeout entry");
+    expect_entry(SYN_FENCE, 1, 12'h006, line_t'(32'h0002_0001),
+                 "credit and CompAck in one tick: fence entry");
+    if (fen_reg_synd_valid) begin
+      fail("credit and CompAck in one tick: a third log entry");
+    end
+
+    // So does a snoop answer timeout, with the snoop's line
+    unfence_after_reset(3);
+    wait_ticks(1);
+    push_resp(3, RESP_COMP, GRANT_UC, trk_t'(9));
+    wait_ticks(AGE_TICKS);
+    @(negedge clk);
+    snp_fen_timeout[3] = 1'b1;
+    @(negedge clk);
+    snp_fen_timeout[3] = 1'b0;
+    expect_state(3, COH_FENCED, "credit and snoop in one tick");
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 3, 12'h005, line_t'(32'h0001_0003),
+                 "credit and snoop in one tick: timeout entry");
+    expect_entry(SYN_FENCE, 3, 12'h005, line_t'(32'h0001_0003),
+                 "credit and snoop in one tick: fence entry");
+    if (fen_reg_synd_valid) begin
+      fail("credit and snoop in one tick: a third log entry");
+    end
+
+    // The line is that of the response that waited at the tick, not of a
+    // tracker response that reaches the queue head in the tick cycle
+    unfence_after_reset(4);
+    wait_ticks(1);
+    send_error(4, txid_t'(9), line_t'(32'h0004_0C00));
+    wait_ticks(AGE_TICKS);
+    trk_rsp_req = '{
+        cluster: cl_t'(4),
+        kind: RESP_COMP,
+        error: 1'b0,
+        err: ERR_NONE,
+        txn_id: txid_t'(12),
+        trk_idx: trk_t'(12),
+        grant: GRANT_UC,
+        final_resp: 1'b1
+    };
+    trk_rsp_req_valid = 1'b1;
+    @(negedge clk);
+    trk_rsp_req_valid = 1'b0;
+    @(negedge clk);
+    expect_state(4, COH_FENCED, "error line kept from the tick");
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 4, 12'h004, line_t'(32'h0004_0C00),
+                 "error line kept from the tick: timeout entry");
+    expect_entry(SYN_FENCE, 4, 12'h004, line_t'(32'h0004_0C00),
+                 "error line kept from the tick: fence entry");
+
+    // A timeout names its own line ahead of a UD grant in the same cycle.
+    // The CompData's beat is read and held for a DAT credit that never
+    // comes, and the Comp UD is timed to leave in the cycle after the tick.
+    unfence_after_reset(2);
+    cl_hn_rsp_credit[2] = 1'b1;
+    @(negedge clk);
+    cl_hn_rsp_credit[2] = 1'b0;
+    wait_ticks(1);
+    push_resp(2, RESP_DATA, GRANT_UC, trk_t'(10));
+    wait_ticks(AGE_TICKS - 1);
+    cycles(TICK_TIMEOUT / AGE_TICKS - 1);
+    push_resp(2, RESP_COMP, GRANT_UD, trk_t'(11));
+    if (!fen_all_tick) begin
+      fail("timeout beside a UD grant: the Comp UD was not pushed before the tick");
+    end
+    @(negedge clk);
+    if (!(hn_cl_rsp_valid[2] && hn_cl_rsp_flit[2].grant == GRANT_UD)) begin
+      fail("timeout beside a UD grant: no Comp UD in the cycle after the tick");
+    end
+    @(negedge clk);
+    expect_state(2, COH_FENCED, "timeout beside a UD grant");
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 2, 12'h004, line_t'(32'h0005_000A),
+                 "timeout beside a UD grant: timeout entry");
+    expect_entry(SYN_FENCE, 2, 12'h004, line_t'(32'h0005_000A),
+                 "timeout beside a UD grant: fence entry");
+    if (fen_reg_synd_valid) begin
+      fail("timeout beside a UD grant: a third log entry");
     end
 
     if (errors != 0) begin
