@@ -451,10 +451,12 @@ the ingress or response queues. A Comp or CompData UD that the response unit
 sends to a cluster whose ``coh_req`` has already fallen fences the cluster,
 because the cluster can no longer write the line back.
 
-The first expiring entry is found by a prefix OR of log depth, and the
-timeout entry's payload is an AND-OR over its one-hot result. An SRSP answer
-of the same cycle decides which entries expire, and an increment pick with an
-index mux missed the clock at 128 entries.
+An SRSP answer of the tick cycle decides which entries expire, so each
+cluster's expiring entries are registered at the tick and picked in the
+cycle after. The first of them is found by a prefix OR of log depth, and the
+timeout entry's payload and the fence unit's line are an AND-OR over its
+one-hot result. An increment pick with an index mux missed the clock at 128
+entries.
 
 The storage and selection of the send ports at the default build are given
 below.
@@ -465,6 +467,7 @@ Item                         Size
 payload store                line, op and way of 64 tracker entries, line of
                              64 scrub entries
 unsent bits                  128 entries by 6 clusters
+expired bits                 128 entries by 6 clusters
 pick                         one 128-input round-robin arbiter per cluster
 flit select                  one 128-input AND-OR per cluster
 ===========================  ==================================================

@@ -163,14 +163,18 @@ module cghn_snoop
 
   // Timeout and syndromes
   logic        [      ENTRIES-1:0] entry_expiring       [ N_CLUSTERS];
-  logic        [      ENTRIES-1:0] expiring_onehot      [ N_CLUSTERS];
-  // The one-hot form of the first expiring entry is enough.
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic        [ENTRY_INDEX_W-1:0] expiring_index       [ N_CLUSTERS];
-  /* verilator lint_on UNUSEDSIGNAL */
   cl_vec_t                         timeout_event;
+  logic        [      ENTRIES-1:0] expired_q            [ N_CLUSTERS];
+  logic        [      ENTRIES-1:0] expired_onehot       [ N_CLUSTERS];
+  // The one-hot form of the first expired entry is enough, and the timeout
+  // flags already tell whether there is one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)cl_vec_t                         expired_found;
+  (* unused *)logic        [ENTRY_INDEX_W-1:0] expired_index        [ N_CLUSTERS];
+  /* verilator lint_on UNUSEDSIGNAL */
   trk_t                            timeout_trk_idx      [ N_CLUSTERS];
   line_t                           timeout_line         [ N_CLUSTERS];
+  line_t                           credit_line_q        [ N_CLUSTERS];
 
   // ==========================================================================
   // Input registers
@@ -631,26 +635,48 @@ module cghn_snoop
     end
   end
 
-  // Each cluster names its first expiring snoop of the tick, tracker
-  // entries before scrub entries. An SRSP answer of this cycle decides which
-  // entries expire, so the pick is a prefix OR and the payload an AND-OR of
-  // its one-hot result. An increment and an index mux here missed the clock
-  // at 128 entries.
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      timeout_event[c] = entry_expiring[c] != '0;
+    end
+  end
+
+  // The SRSP answer of the tick cycle decides which entries expire, which
+  // leaves no time to pick one of them in that cycle. The vectors are
+  // registered at the tick and cleared in the cycle after, so the pick and
+  // its payload follow from flops.
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_expired
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expired_q[c] <= '0;
+      end else if (fen_all_tick || snp_fen_timeout[c]) begin
+        expired_q[c] <= entry_expiring[c];
+      end
+    end
+  end
+
+  // Each cluster names its first expired snoop of the tick, tracker entries
+  // before scrub entries. The pick feeds the fence unit's line mux in the
+  // same cycle, so it is a prefix OR and the payload an AND-OR of its one-hot
+  // result. An increment and an index mux here missed the clock at 128
+  // entries. An expired entry is complete no earlier than this cycle and
+  // stays live until its result is reported, so no new request has replaced
+  // the payload read here.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_expiry
     cghn_first_one_prefix #(
         .N(ENTRIES)
     ) u_pick (
-        .first_vector(entry_expiring[c]),
-        .first_found (timeout_event[c]),
-        .first_onehot(expiring_onehot[c]),
-        .first_index (expiring_index[c])
+        .first_vector(expired_q[c]),
+        .first_found (expired_found[c]),
+        .first_onehot(expired_onehot[c]),
+        .first_index (expired_index[c])
     );
 
     always_comb begin
       timeout_trk_idx[c] = '0;
       timeout_line[c]    = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (expiring_onehot[c][i]) begin
+        if (expired_onehot[c][i]) begin
           timeout_trk_idx[c] = timeout_trk_idx[c] | entry_payload[i].trk_idx;
           timeout_line[c]    = timeout_line[c] | entry_payload[i].line;
         end
@@ -658,15 +684,17 @@ module cghn_snoop
     end
   end
 
-  // Line of the timed-out wait, for the fence entry
+  // Line of the timed-out wait, for the fence entry. A credit wait keeps the
+  // line of the snoop picked at the tick, because the port's pick can move
+  // on in the cycle after.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fen_line
     always_ff @(posedge clk) begin
-      if (timeout_event[c]) begin
-        snp_fen_line[c] <= timeout_line[c];
-      end else if (port_credit_timeout[c]) begin
-        snp_fen_line[c] <= port_pick[c].line;
+      if (port_credit_timeout[c]) begin
+        credit_line_q[c] <= port_pick[c].line;
       end
     end
+
+    assign snp_fen_line[c] = snp_fen_timeout[c] ? timeout_line[c] : credit_line_q[c];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -700,12 +728,13 @@ module cghn_snoop
   // Syndromes
   // ==========================================================================
 
+  // Timeout slots take the registered pick, a cycle after the tick
   cghn_snp_synd u_synd (
       .clk               (clk),
       .rst_n             (rst_n),
       .bad_event         (resp_bad),
       .bad_entry         (resp_entry),
-      .timeout_event     (timeout_event),
+      .timeout_event     (snp_fen_timeout),
       .timeout_trk_idx   (timeout_trk_idx),
       .timeout_line      (timeout_line),
       .snp_fen_synd_valid(snp_fen_synd_valid),

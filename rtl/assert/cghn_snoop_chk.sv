@@ -28,10 +28,15 @@ module cghn_snoop_chk
     input cl_vec_t                           fen_all_fenced,
     input logic                              fen_all_tick,
     input cl_vec_t                           snp_fen_timeout,
+    // Only the index and line of a payload are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input snp_req_t                          entry_payload       [   ENTRIES],
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [        ENTRIES-1:0] entry_expiring      [N_CLUSTERS],
-    input cl_vec_t                           timeout_event,
-    input logic        [        ENTRIES-1:0] expiring_onehot     [N_CLUSTERS],
-    input logic        [$clog2(ENTRIES)-1:0] expiring_index      [N_CLUSTERS],
+    input logic        [        ENTRIES-1:0] expired_q           [N_CLUSTERS],
+    input cl_vec_t                           expired_found,
+    input logic        [        ENTRIES-1:0] expired_onehot      [N_CLUSTERS],
+    input logic        [$clog2(ENTRIES)-1:0] expired_index       [N_CLUSTERS],
     input logic                              snp_fen_synd_valid,
     input synd_t                             snp_fen_synd,
     input logic                              fen_snp_synd_ready
@@ -45,16 +50,21 @@ module cghn_snoop_chk
   logic                   trk_fire;
   logic                   scr_fire;
   trk_vec_t               trk_out_q;
-  cl_vec_t                trk_targets_q[ TRK_DEPTH];
-  way_vec_t               scr_out_q    [ TRK_DEPTH];
-  cl_vec_t                scr_targets_q[ TRK_DEPTH] [SF_WAYS];
+  cl_vec_t                trk_targets_q  [ TRK_DEPTH];
+  way_vec_t               scr_out_q      [ TRK_DEPTH];
+  cl_vec_t                scr_targets_q  [ TRK_DEPTH] [SF_WAYS];
   cl_vec_t                flit_trk;
   cl_vec_t                flit_scr;
-  cl_vec_t                trk_flown_q  [ TRK_DEPTH];
-  cl_vec_t                scr_flown_q  [ TRK_DEPTH] [SF_WAYS];
-  logic     [COUNT_W-1:0] credit_q     [N_CLUSTERS];
+  cl_vec_t                trk_flown_q    [ TRK_DEPTH];
+  cl_vec_t                scr_flown_q    [ TRK_DEPTH] [SF_WAYS];
+  logic     [COUNT_W-1:0] credit_q       [N_CLUSTERS];
   cl_vec_t                trk_verdict;
   cl_vec_t                scr_verdict;
+  logic     [ENTRIES-1:0] expiring_last_q[N_CLUSTERS];
+  logic     [ENTRIES-1:0] expired_any;
+  trk_t                   payload_trk_q  [   ENTRIES];
+  line_t                  payload_line_q [   ENTRIES];
+  logic     [ENTRIES-1:0] payload_moved;
 
   assign trk_fire    = trk_snp_req_valid && snp_trk_req_ready;
   assign scr_fire    = scr_snp_req_valid && snp_scr_req_ready;
@@ -283,19 +293,62 @@ module cghn_snoop_chk
   // Timeout and syndromes
   // ==========================================================================
 
-  // Expiring snoop of each cluster
+  // Expired snoops of each cluster, registered at the tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        expiring_last_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        expiring_last_q[c] <= entry_expiring[c];
+      end
+    end
+  end
+
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_expiry
+    assert property (@(posedge clk) disable iff (!rst_n) expired_q[c] == expiring_last_q[c])
+    else $error("cghn_snoop: expired snoops of cluster %0d are not those of the last cycle", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) snp_fen_timeout[c] == expired_found[c])
+    else $error("cghn_snoop: timeout flag of cluster %0d disagrees with its expired snoops", c);
+
     cghn_first_one_prefix_chk #(
         .N(ENTRIES)
-    ) u_expiring_prefix_chk (
+    ) u_expired_prefix_chk (
         .clk         (clk),
         .rst_n       (rst_n),
-        .first_vector(entry_expiring[c]),
-        .first_found (timeout_event[c]),
-        .first_onehot(expiring_onehot[c]),
-        .first_index (expiring_index[c])
+        .first_vector(expired_q[c]),
+        .first_found (expired_found[c]),
+        .first_onehot(expired_onehot[c]),
+        .first_index (expired_index[c])
     );
   end
+
+  // The payload read in the cycle after the tick is still the expired one's
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      payload_trk_q[i]  <= entry_payload[i].trk_idx;
+      payload_line_q[i] <= entry_payload[i].line;
+    end
+  end
+
+  always_comb begin
+    expired_any = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      expired_any = expired_any | expired_q[c];
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      payload_moved[i] = expired_any[i] && (entry_payload[i].trk_idx !== payload_trk_q[i] ||
+          entry_payload[i].line !== payload_line_q[i]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) payload_moved == '0)
+  else
+    $error(
+        "cghn_snoop: payload of an expired entry changed after the tick, entries %h", payload_moved
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n) snp_fen_timeout != '0 |-> $past(
       fen_all_tick

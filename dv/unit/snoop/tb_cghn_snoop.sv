@@ -160,6 +160,7 @@ module tb_cghn_snoop;
   synd_t                synd_log              [         $];
   cl_vec_t              timeout_log           [         $];
   cl_vec_t              credit_timeout_log    [         $];
+  line_t                fen_line_seen         [N_CLUSTERS];
   set_t                 probe_log             [         $];
   scrub_update_t        clear_log             [         $];
   trk_t                 done_log              [         $];
@@ -276,6 +277,12 @@ module tb_cghn_snoop;
       end
       if (snp_fen_credit_timeout != '0) begin
         credit_timeout_log.push_back(snp_fen_credit_timeout);
+      end
+      // The line is valid only with its timeout flag
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (snp_fen_timeout[c] || snp_fen_credit_timeout[c]) begin
+          fen_line_seen[c] = snp_fen_line[c];
+        end
       end
       if (scr_trk_probe_valid && trk_scr_probe_ready) begin
         probe_log.push_back(scr_trk_probe_set);
@@ -1043,10 +1050,11 @@ module tb_cghn_snoop;
   endtask
 
   task automatic expect_fen_line(int cluster, line_t line);
-    if (snp_fen_line[cluster] !== line) begin
+    if (fen_line_seen[cluster] !== line) begin
       fail($sformatf(
-           "fence line of cluster %0d is %h, expected %h", cluster, snp_fen_line[cluster], line));
+           "fence line of cluster %0d is %h, expected %h", cluster, fen_line_seen[cluster], line));
     end
+    fen_line_seen[cluster] = 'x;
   endtask
 
   // Two clusters whose snoops expire in one tick each name their own snoop
