@@ -109,7 +109,9 @@ Message                            Handshake    Meaning
 The timeouts that fence a cluster are events of this kind. The tracker, the
 snoop engine and the response unit each raise the timeouts of a tick from
 flops in the cycle after the tick, with the line of one of the waits, so
-the fence unit takes every wait of one tick into a single fence entry.
+the fence unit takes every wait of one tick into a single fence entry. A
+UD grant fences in its own cycle, so a fence for a grant also takes the
+waits that arrive in the cycle after it.
 
 4 Snoop filter
 ==============

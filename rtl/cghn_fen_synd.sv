@@ -44,6 +44,7 @@ module cghn_fen_synd
   localparam int unsigned FENCE_SLOT = 4;
   localparam int unsigned COUNT_W = $clog2(SYND_FIFO_DEPTH + 1);
   localparam int unsigned CAUSE_W = 4;
+  localparam logic [CAUSE_W-1:0] WAIT_CAUSES = 4'b0111;
   localparam logic [COUNT_W-1:0] ONE_ENTRY = COUNT_W'(1);
 
   logic    [  SLOTS-1:0] slot_valid_q;
@@ -62,6 +63,7 @@ module cghn_fen_synd
   logic    [CAUSE_W-1:0] fence_cause_q     [N_CLUSTERS];
   line_t                 fence_line_q      [N_CLUSTERS];
   cl_vec_t               timeout_pending_q;
+  cl_vec_t               grant_open_q;
   cl_vec_t               log_pending;
   cl_vec_t               fence_pick;
   // The slot takes its valid from the pending flags
@@ -70,6 +72,7 @@ module cghn_fen_synd
   /* verilator lint_on UNUSEDSIGNAL */
   cl_t                   fence_cluster;
   logic    [CAUSE_W-1:0] fence_cause;
+  logic    [CAUSE_W-1:0] log_cause;
   line_t                 fence_line;
   logic                  log_timeout;
 
@@ -81,8 +84,13 @@ module cghn_fen_synd
   // out. A timeout of a write-data, CompAck or credit wait is logged first as
   // a timeout entry, because only the snoop engine logs its own timeouts. A
   // snoop that waits for a SNP credit is a downstream-credit wait.
+  //
+  // The waits of a tick arrive in the cycle after the tick, but a UD grant
+  // fences in its own cycle. A fence for a grant therefore stays open for
+  // one more cycle and takes the waits that arrive then, with their line.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_fence
     logic  [CAUSE_W-1:0] cause_now;
+    logic                late_now;
     logic                credit_now;
     logic                snoop_now;
     logic                error_now;
@@ -101,9 +109,19 @@ module cghn_fen_synd
     assign early_line = snoop_now ? snp_fen_line[c] : rsp_fen_err_line[c];
     assign line_now   = (snoop_now || error_now) ? early_line : trk_fen_line[c];
 
+    assign late_now = grant_open_q[c] && ((cause_now & WAIT_CAUSES) != '0);
+
     always_ff @(posedge clk) begin
-      if (fen_fence_start[c]) begin
+      if (fen_fence_start[c] || late_now) begin
         fence_line_q[c] <= line_now;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grant_open_q[c] <= 1'b0;
+      end else begin
+        grant_open_q[c] <= fen_fence_start[c] && fen_leave_grant[c];
       end
     end
 
@@ -116,6 +134,9 @@ module cghn_fen_synd
         fence_pending_q[c]   <= 1'b1;
         timeout_pending_q[c] <= credit_now || trk_fen_timeout[c];
         fence_cause_q[c]     <= cause_now;
+      end else if (late_now) begin
+        timeout_pending_q[c] <= timeout_pending_q[c] || credit_now || trk_fen_timeout[c];
+        fence_cause_q[c]     <= fence_cause_q[c] | cause_now;
       end else if (fence_pick[c] && slot_ready[FENCE_SLOT]) begin
         if (log_timeout) begin
           timeout_pending_q[c] <= 1'b0;
@@ -127,7 +148,7 @@ module cghn_fen_synd
   end
 
   assign log_timeout = timeout_pending_q != '0;
-  assign log_pending = log_timeout ? timeout_pending_q : fence_pending_q;
+  assign log_pending = (log_timeout ? timeout_pending_q : fence_pending_q) & ~grant_open_q;
 
   cghn_first_one #(
       .N(N_CLUSTERS)
@@ -151,13 +172,16 @@ module cghn_fen_synd
     end
   end
 
+  // A timeout entry carries the wait bits alone
+  assign log_cause = log_timeout ? (fence_cause & WAIT_CAUSES) : fence_cause;
+
   // ==========================================================================
   // Source slots
   // ==========================================================================
 
   // Each source lands in a slot first, so that no ready depends on a valid
   assign slot_in_valid = {
-    fence_pending_q != '0,
+    log_pending != '0,
     mem_fen_synd_valid,
     snp_fen_synd_valid,
     trk_fen_synd_valid,
@@ -172,7 +196,7 @@ module cghn_fen_synd
           src: log_timeout ? SYN_TIMEOUT : SYN_FENCE,
           err: ERR_NONE,
           cluster: 4'(fence_cluster),
-          ident: 12'(fence_cause),
+          ident: 12'(log_cause),
           rsvd: '0,
           line: 32'(fence_line)
       };

@@ -1001,6 +1001,33 @@ module tb_cghn_fence;
       fail("timeout beside a UD grant: a third log entry");
     end
 
+    // A UD grant fences in its own cycle, which can be a tick cycle. A
+    // CompAck wait of that tick arrives in the cycle after and joins the
+    // fence, so the fence entry carries both bits and the wait's line.
+    unfence_after_reset(1);
+    trk_fen_busy[1]     = 1'b1;
+    trk_fen_own_busy[1] = 1'b1;
+    cl_hn_coh_req[1]    = 1'b0;
+    cycles(2);
+    expect_state(1, COH_LEAVING, "UD grant and CompAck wait of one tick: leave");
+    rsp_fen_unique_dirty[1] = 1'b1;
+    @(negedge clk);
+    rsp_fen_unique_dirty[1] = 1'b0;
+    trk_fen_timeout[1]      = 1'b1;
+    @(negedge clk);
+    trk_fen_timeout[1]  = 1'b0;
+    trk_fen_busy[1]     = 1'b0;
+    trk_fen_own_busy[1] = 1'b0;
+    expect_state(1, COH_FENCED, "UD grant and CompAck wait of one tick");
+    cycles(4);
+    expect_entry(SYN_TIMEOUT, 1, 12'h002, line_t'(32'h0002_0001),
+                 "UD grant and CompAck wait of one tick: timeout entry");
+    expect_entry(SYN_FENCE, 1, 12'h00A, line_t'(32'h0002_0001),
+                 "UD grant and CompAck wait of one tick: fence entry");
+    if (fen_reg_synd_valid) begin
+      fail("UD grant and CompAck wait of one tick: a third log entry");
+    end
+
     if (errors != 0) begin
       $fatal(1, "FAIL tb_cghn_fence: %0d errors", errors);
     end
