@@ -702,7 +702,8 @@ data after a grant, CompAck, and a downstream credit. The timeout register
 limit advances a three-bit age of each wait, so a wait times out between
 seven and eight eighths of the limit after the tick that follows its start,
 and at most 1,024 cycles after it starts at the reset value. A cluster that
-misses a wait is fenced.
+misses a wait is fenced in the cycle after the tick, and its ``coh_ack`` is
+low from the cycle after that.
 
 The data of a snoop is a write-data wait. A snoop response that carries data
 (SRSP ``op`` 1) ends the snoop wait, and its two WDAT beats are then awaited

@@ -140,6 +140,19 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        ``make test-top``), as does ``log_refusals``, which refuses flits of
        several clusters and channels in the same cycles with the log nearly
        empty.
+   * - Answers in the last cycles before a timeout tick
+     - A CompAck that is valid on the port in the cycle before the tick at
+       which its wait times out still fences its cluster, and so does
+       write data whose last beat is valid up to three cycles before it.
+       The tracker decides the timeout from its entry, which the CompAck
+       reaches a cycle after the port and the data, through the ingress
+       and the data buffer, three cycles after. The fence then poisons the
+       line of a unique grant, and a later reader gets error 8.
+       ``ack_before_timeout`` and ``wdat_before_timeout`` (min and default
+       builds) fail on this and are listed in ``dv/tests/known_fail.list``.
+       Section 9.4 counts write data as arrived once both beats are in the
+       data buffer, which can be read to allow the write data case. The
+       RTL was not changed.
    * - Snoop timeout index unchecked
      - ``log_fence_snoop`` checks the source, cluster, error code and line
        of the snoop engine's timeout entry. The tracker index that it

@@ -771,6 +771,25 @@ Test                             Stimulus and check                             
 ``log_fence_same_tick``          a snoop or CompAck wait and an RSP credit wait of F time     9.3, 13.1
                                  out in one tick (``TIMEOUT`` 1,024): the fence unit's
                                  entries carry both bits
+``log_tick_ack_mid``             F's CompAck wait and the RSP credit wait of an error         9.3, 13.1
+                                 response start in one cycle in the middle of a tick
+                                 interval (``TIMEOUT`` 1,024): timeout and fence entries
+                                 with 0x006 and the line of one of the waits
+``log_tick_ack_late``            as ``log_tick_ack_mid``, 30 cycles before the next tick      9.3, 13.1
+``log_tick_ack_early``           as ``log_tick_ack_mid``, 34 cycles after a tick              9.3, 13.1
+``log_tick_ack_apart``           as ``log_tick_ack_mid`` with the credit wait a tick later:   9.3, 13.1
+                                 0x002 and the read's line
+``log_tick_snoop``               F leaves a SnpInvalid unanswered and sends a refused         9.3, 13.1
+                                 request in the cycle the snoop arrives: fence entry 0x005,
+                                 and the snoop engine's own timeout entry
+``log_tick_write_data``          F sends no data after a write grant and a refused request    9.3, 13.1
+                                 in the grant's cycle: 0x006
+``log_tick_dat_credit``          F's CompAck wait and a CompData's DAT credit wait time out   9.3, 13.1
+                                 in one tick: 0x006
+``ack_before_timeout``           F sends a held CompAck 1 to 4 cycles before the tick at      9.3
+                                 which its wait would time out: no fence, no entry, and
+                                 another cluster reads the line without error
+``wdat_before_timeout``          as ``ack_before_timeout`` for the data of a write-back       9.3, 9.4
 ``log_bad_wdat_line``            F sends the data of a write-back that is not written twice,  13.1
                                  with the log idle and busy and another cluster's read
                                  taking the freed entry: the tracker's entry carries the

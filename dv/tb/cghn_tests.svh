@@ -1637,6 +1637,8 @@
   `include "cghn_tests_logfields.svh"
   `include "cghn_tests_logprobe.svh"
   `include "cghn_tests_logreview.svh"
+  `include "cghn_tests_tick.svh"
+  `include "cghn_tests_edge.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1772,6 +1774,15 @@
       "log_bad_wdat_line":             test_log_bad_wdat_line();
       "scrub_rate_traffic":            test_scrub_rate_traffic(1'b0);
       "scrub_rate_busy":               test_scrub_rate_traffic(1'b1);
+      "log_tick_ack_mid":              test_log_tick_ack(TICK_MID, 1'b0);
+      "log_tick_ack_late":             test_log_tick_ack(TICK_LATE, 1'b0);
+      "log_tick_ack_early":            test_log_tick_ack(TICK_EARLY, 1'b0);
+      "log_tick_ack_apart":            test_log_tick_ack(TICK_MID, 1'b1);
+      "log_tick_snoop":                test_log_tick_snoop();
+      "log_tick_write_data":           test_log_tick_write_data();
+      "log_tick_dat_credit":           test_log_tick_dat_credit();
+      "ack_before_timeout":            test_edge_before_timeout(1'b0);
+      "wdat_before_timeout":           test_edge_before_timeout(1'b1);
       default: begin
         if (name.substr(0, 5) == "table_") test_table(name);
         else fail($sformatf("unknown test %s", name));
