@@ -509,6 +509,10 @@ Test                               Runs               Checks                    
                                    min                ``MAINT_STATUS`` alone, the ``WALK_DONE`` interrupt,
                                                       and a command accepted as soon as the previous walk
                                                       ends
+``walk_end_poll``                  default            back-to-back reads of ``MAINT_STATUS``, ``STATUS``    8.1, 14
+                                   min                and ``IRQ_STATUS`` through the end of every kind of
+                                                      walk: ``BUSY`` never reads clear with ``DONE``
+                                                      clear, nor set with ``DONE`` set
 ``walk_inval_write_miss``          default            a CLEAN_INVAL walk meets full-line write misses into  8.2, 12
                                    min                the sets it empties, at six offsets
 ``walk_clean_evict_read``          default            a line cleaned by a walk is evicted clean and read    8.2, 10

@@ -2,6 +2,8 @@
 // cghn_slc_tests_walks.svh : partition, walk, log and throughput tests
 // ============================================================================
 
+  `include "cghn_slc_tests_edge.svh"
+
   class slc_tests extends slc_corner;
 
     // ==========================================================================
@@ -782,6 +784,7 @@
         "probe_refused_order":         slc_probe::test_probe_refused_order();
         "probe_rb_stall":              slc_probe::test_probe_rb_stall();
         "victim_pending_write":        slc_victim::test_victim_pending_write();
+        "walk_end_poll":               slc_edge::test_walk_end_poll();
         default: begin
           fail($sformatf("unknown test %s", name));
           $display("TEST FAILED");
