@@ -405,8 +405,16 @@ writes and flushes, update ops, syndromes, responses), the replay queue and
 the retirement arbiter pick among all entries. Above sixteen entries the
 pick has two round-robin levels, one among groups of eight entries and one
 inside each group, and every requester still waits at most one turn of each
-level. Responses are selected by the one-hot grant, because the response
-unit's ready arrives late in the cycle.
+level. Every pick also selects the payload of its winner in two levels,
+each group's by its local grant while the group level settles, and the
+group grant selects last. An index encoder ahead of a 64-input mux missed
+the clock at the full size.
+
+The response unit's queues take their slots from the push bus in every
+cycle in which the slot at the write pointer is free, and only the
+pointer and count wait for the push. The tracker decides its push late in
+the cycle, and as a write enable it reached every bit of the slot too
+late.
 
 6 Snoop engine
 ==============

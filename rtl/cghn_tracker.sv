@@ -224,6 +224,11 @@ module cghn_tracker
   logic     retire_succ_valid;
   trk_t     retire_succ_idx;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)
+  logic     retire_pick_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Pick cycle. The entry of the retire cycle still asks to retire, so it is
   // masked out. One retirement per cycle keeps the wake-up broadcast to a
   // single set.
@@ -236,9 +241,11 @@ module cghn_tracker
       .clk           (clk),
       .rst_n         (rst_n),
       .pick_req      (retire_request),
+      .pick_data     ('0),
       .pick_advance  (retire_pick_valid),
       .pick_gnt      (retire_pick),
-      .pick_gnt_index(retire_pick_idx)
+      .pick_gnt_index(retire_pick_idx),
+      .pick_gnt_data (retire_pick_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -575,38 +582,36 @@ module cghn_tracker
   // The response unit's ready is known before valid, so the pick is direct
   // and every valid cycle transfers. The payload is selected by the one-hot
   // grant, which keeps the index encode off the path into the response unit.
-  trk_vec_t             rsp_request;
-  trk_vec_t             rsp_grant;
-  logic     [RSP_W-1:0] rsp_selected;
+  trk_vec_t                            rsp_request;
+  trk_vec_t                            rsp_grant;
+  logic     [TRK_DEPTH-1:0][RSP_W-1:0] rsp_offered;
+  logic     [    RSP_W-1:0]            rsp_selected;
 
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *)
-  trk_t                 rsp_index;
+  trk_t                                rsp_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
       rsp_request[i] = rsp_want[i] && cl_bit(rsp_trk_req_ready, entry_cluster[i]);
+      rsp_offered[i] = RSP_W'(rsp_payload[i]);
     end
   end
 
   cghn_trk_pick #(
-      .N(TRK_DEPTH)
+      .N    (TRK_DEPTH),
+      .WIDTH(RSP_W)
   ) u_rsp_pick (
       .clk           (clk),
       .rst_n         (rst_n),
       .pick_req      (rsp_request),
+      .pick_data     (rsp_offered),
       .pick_advance  (trk_rsp_req_valid),
       .pick_gnt      (rsp_grant),
-      .pick_gnt_index(rsp_index)
+      .pick_gnt_index(rsp_index),
+      .pick_gnt_data (rsp_selected)
   );
-
-  always_comb begin
-    rsp_selected = '0;
-    for (int i = 0; i < TRK_DEPTH; i++) begin
-      rsp_selected = rsp_selected | ({RSP_W{rsp_grant[i]}} & RSP_W'(rsp_payload[i]));
-    end
-  end
 
   assign trk_rsp_req_valid           = rsp_request != '0;
   assign trk_rsp_req                 = rsp_req_t'(rsp_selected);

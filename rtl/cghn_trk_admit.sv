@@ -120,6 +120,7 @@ module cghn_trk_admit
   // The wake picker waits on push_ready, so the occupancy is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *)logic        [$clog2(REPLAY_DEPTH+1)-1:0] replay_count;
+  (* unused *)logic                                     wake_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cghn_trk_pick #(
@@ -128,9 +129,11 @@ module cghn_trk_admit
       .clk           (clk),
       .rst_n         (rst_n),
       .pick_req      (entry_wake),
+      .pick_data     ('0),
       .pick_advance  (replay_push),
       .pick_gnt      (wake_grant),
-      .pick_gnt_index(wake_index)
+      .pick_gnt_index(wake_index),
+      .pick_gnt_data (wake_data)
   );
 
   assign replay_push = (entry_wake != '0) && replay_push_ready;

@@ -19,11 +19,16 @@ module cghn_trk_stage #(
   localparam int unsigned INDEX_W = $clog2(N);
 
   logic [      N-1:0] grant;
-  logic [INDEX_W-1:0] grant_index;
   logic               load;
   logic [  WIDTH-1:0] pick;
   logic               valid_q;
   logic [  WIDTH-1:0] data_q;
+
+  // The payload is selected by the one-hot grant alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)
+  logic [INDEX_W-1:0] grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Pick
@@ -34,18 +39,20 @@ module cghn_trk_stage #(
   assign load = (stage_req != '0) && (!valid_q || out_ready);
 
   cghn_trk_pick #(
-      .N(N)
+      .N    (N),
+      .WIDTH(WIDTH)
   ) u_pick (
       .clk           (clk),
       .rst_n         (rst_n),
       .pick_req      (stage_req),
+      .pick_data     (stage_data),
       .pick_advance  (load),
       .pick_gnt      (grant),
-      .pick_gnt_index(grant_index)
+      .pick_gnt_index(grant_index),
+      .pick_gnt_data (pick)
   );
 
   assign stage_take = load ? grant : '0;
-  assign pick       = (32'(grant_index) < N) ? stage_data[grant_index] : '0;
 
   // ==========================================================================
   // Output register
