@@ -21,15 +21,16 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
    * - Item
      - Reason
    * - Cell count
-     - ``make synth`` counts 321,269 cells at the default build against the
+     - ``make synth`` counts 325,983 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them
        (microarchitecture section 10). The per-cluster picks of the line of
        a timed-out wait for the fence unit's log entries are part of the
        growth from 276,191 cells, and the lines carried in the error
-       queues and the tracker's write data entry add about 10,000 more. Two
-       runs of synthesis on one RTL differed
-       by 45 ps of worst slack and 1,600 cells. At the max build the memory port's
+       queues and the tracker's write data entry add about 10,000 more, and
+       the snoop engine's registered expired entries about 4,000. Two runs
+       of synthesis on one RTL differed by 45 ps of worst slack and 1,600
+       cells. At the max build the memory port's
        read queue (128 entries of 39 bits, 4,992 bits) stays in flops,
        although it is past the 4,096 bits from which a FIFO of one write and
        one read a cycle belongs behind the RAM wrapper. Its head is compared
@@ -37,21 +38,6 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        gives the word a cycle after the address, so the move needs a head
        register ahead of the compare. That is a change of the RTL and has not
        been made. The max build is not synthesized by ``make synth``.
-   * - Full-size timing at 333 MHz
-     - ``make synth`` misses the slow corner by 87.8 ps at the default
-       build, on a path from an SRSP flit of the ingress through the snoop
-       engine's result match into its syndrome slot. The RTL before the
-       lines of refused requests' error responses and of the tracker's
-       write data entry met it with +36.1 ps. The worst path moves between
-       units from one small change to the next. With those lines it ran
-       through the write data tracker's completion (-147.6 ps), and once
-       that read each line's own flags, through the tracker's retire
-       broadcast (-180.9 ps). Once the broadcast read the one-hot grant,
-       the snoop engine's path above was left. The RTL with the write data
-       tracker change and without the tracker's write data line gave
-       -13.7 ps on the fence-to-update path. Two attempts at the path were
-       made, and the figure above is that of the present RTL. The layout
-       build meets timing at both corners (``make pnr``).
    * - Leave races at the default build
      - The ``leave_race_*`` tests run at the min build only. At the default
        build a run takes about 130,000 cycles and passes the 300 s test limit

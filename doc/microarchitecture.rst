@@ -591,22 +591,22 @@ unit are listed as between units. The total is the cell count that
 =========================  =========  ========  ======
 Unit                           Cells     Flops  Macros
 =========================  =========  ========  ======
-Ingress checker               47,071    12,503       0
-Transaction tracker          101,763    11,723       0
-Snoop filter                  14,103     1,666      12
-Snoop engine                  95,509    10,476       0
-Scrubber                       4,346       966       0
-Memory port                   20,401     5,074       0
-Data buffer                    6,041        42       8
-Response return               13,048     3,474       0
-Fence and error control       15,164     1,498       0
-Registers                      2,733       362       0
+Ingress checker               47,241    12,503       0
+Transaction tracker          103,453    11,723       0
+Snoop filter                  13,783     1,666      12
+Snoop engine                  98,927    11,243       0
+Scrubber                       4,339       966       0
+Memory port                   20,193     5,074       0
+Data buffer                    6,226        42       8
+Response return               13,396     3,714       0
+Fence and error control       14,727     1,487       0
+Registers                      2,703       362       0
 Reset synchronizer                 4         2       0
-Between units                  1,086         0       0
-Total                        321,269    47,786      20
+Between units                    991         0       0
+Total                        325,983    48,782      20
 =========================  =========  ========  ======
 
-The tracker entries and the snoop engine's entries and send ports take 60% of
+The tracker entries and the snoop engine's entries and send ports take 62% of
 the cells. The per-cluster picks of the line of a timed-out wait, for the
 fence unit's log entries, sit in the tracker and the snoop engine. The
 tracker's picks are counted with the fence unit, whose line registers they
