@@ -22,9 +22,9 @@ it without failing.
    * - Item
      - Reason
    * - Setup slack at 333 MHz
-     - ``make synth-slc`` gives -223.3 ps at the default build, with a
-       total negative slack of -7,804 ps. The worst paths start at the tag
-       pipeline's s2 register and run through the bank-free flags, every
+     - ``make synth-slc`` gives -206.8 ps at the default build, with a
+       total negative slack of -9,641 ps. The worst paths start at the tag
+       pipeline's s2 register and end in its credit counts, or run through the bank-free flags, every
        entry's op request, the tracker's round-robin tag op pick, the picked
        op's set and kind, the issue check of bank and credits, and the ready
        back into every entry and the pick's pointer. Cutting them needs each
@@ -49,10 +49,10 @@ it without failing.
        and the tag pipeline unchanged put this path at -369 ps, -106 ps and
        -223 ps, so the figure of one run is not a firm margin.
    * - Cell count
-     - ``make synth-slc`` counts 351,120 cells at the default build. The
+     - ``make synth-slc`` counts 350,954 cells at the default build. The
        line buffer holds 64 lines of 512 bits with their strobes in flops
        with three write and three read ports, and takes well over half of
-       the cells. ``limits.rpt`` of the same run lists 3,496 nets over their
+       the cells. ``limits.rpt`` of the same run lists 3,693 nets over their
        slew limit, which were not looked into.
    * - Layout, equivalence and netlist runs
      - The slice has not been placed and routed, proved equal to its RTL or

@@ -275,8 +275,8 @@ and max builds in both simulators, and the runs of
 | Hit throughput, 2:1 mix of whole lines, four IDs, warmed footprint that fits | 0.425 lines per cycle on R | 0.496 | `make measure` (`throughput_hit`) |
 | Miss throughput, the same mix over four times the slice, 40-cycle memory | 0.425 lines per cycle on R | 0.445 | `make measure` (`throughput_miss`) |
 | Slice clean under a full-rate write flood over one set, W at half rate | 68,436 cycles (interface section 8.4) | 8,723 cycles | `make test` (`walk_write_flood`) |
-| Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -223.3 ps (missed, see the known issues) | `make synth-slc` |
-| Cells at the default build | | 351,120 | `make synth-slc` |
+| Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -206.8 ps (missed, see the known issues) | `make synth-slc` |
+| Cells at the default build | | 350,954 | `make synth-slc` |
 | Mutants killed | every row marked for CI | 29 of 29 rows marked for CI, 29 of 30 in all (m24 waived) | `make mutants-ci-slc` (run by `make ci`) |
 | Line and branch coverage | 90% | 100.0% and 99.8% | `make coverage-report-slc` (run by `make ci`) |
 
