@@ -158,7 +158,7 @@ otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss 
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
 | Netlist from unknown state: control outputs known after reset, one test | pass | pass | `make gates` |
 | Mutants killed | every row marked for CI | 51 of 51 | `make mutants-ci-home` (run by `make ci`) |
-| Line and branch coverage | 90% | 99.5% and 98.0% | `make coverage-report-home` (run by `make ci`) |
+| Line and branch coverage | 90% | 99.5% and 98.2% | `make coverage-report-home` (run by `make ci`) |
 | Cover points hit | 50 of 50 | 50 of 50 | `make coverage-report-home` (run by `make ci`) |
 
 The proof of the synthesized netlist takes the reset synchronizer apart: it
@@ -184,12 +184,13 @@ ECO or metal change.
 90, max 90) on the present RTL. Its four-state runs and the slice's list
 were not run (`doc/known_issues.rst`).
 
-`make ci` on a clean clone with an empty home folder took 30 minutes on the
-8-core machine, beside a seed sweep. It passed every proof, lint and
-elaboration of both blocks at every build, the home node's 51 mutants
-marked for CI and the slice's 29, and both coverage reports. Of its 1,092
-runs 1,086 passed, and six were the listed known failures
-(`stale_bits_stress` and `log_fence_same_tick`).
+`make ci` on a clean clone of 6576a7f (the present RTL) with an empty home
+folder took 47 minutes on the 8-core machine, beside other simulations. It
+passed every proof, lint and elaboration of both blocks at every build, the
+home node's 51 mutants marked for CI and the slice's 29, and both coverage
+reports. Of its 1,134 runs 1,124 passed, and ten were the listed known
+failures (`stale_bits_stress`, `ack_before_timeout` and
+`wdat_before_timeout`). The commits after it change documents only.
 
 ## System cache slice
 
