@@ -279,7 +279,7 @@ and max builds in both simulators, and the runs of
 | Worst setup slack at 333 MHz, slow corner, default build | 0 ps or more | -206.8 ps (missed, see the known issues) | `make synth-slc` |
 | Cells at the default build | | 350,954 | `make synth-slc` |
 | Mutants killed | every row marked for CI | 29 of 29 rows marked for CI, 29 of 30 in all (m24 waived) | `make mutants-ci-slc` (run by `make ci`) |
-| Line and branch coverage | 90% | 100.0% and 99.8% | `make coverage-report-slc` (run by `make ci`) |
+| Line and branch coverage | 90% | 100.0% and 100.0% | `make coverage-report-slc` (run by `make ci`) |
 
 The slice has not been placed and routed. `doc/slc/known_issues.rst` lists
 this and every other open item.
