@@ -139,17 +139,6 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
        Section 9.4 counts write data as arrived once both beats are in the
        data buffer, which can be read to allow the write data case. The
        RTL was not changed.
-   * - CompAck wait after fences for snoop waits
-     - A probe that fenced one cluster four times for unanswered snoops
-       (``TIMEOUT`` 64), rejoining it each time, then held back the
-       CompAck of a read saw no fence of that cluster within 2,002 cycles
-       of the cycle at which it took the wait to start. Whether the wait
-       started then, or the home missed its timeout, was not worked out,
-       and the probe is not in the suite. The same probe's rounds with one
-       CompAck wait and an RSP credit wait at the two edges of one tick
-       interval gave bit 10 alone where it expected bits 9 and 10, which
-       can follow from where the specification leaves the start of a wait
-       at the ports.
    * - Snoop timeout index unchecked
      - ``log_fence_snoop`` checks the source, cluster, error code and line
        of the snoop engine's timeout entry. The tracker index that it

@@ -786,6 +786,13 @@ Test                             Stimulus and check                             
                                  in the grant's cycle: 0x006
 ``log_tick_dat_credit``          F's CompAck wait and a CompData's DAT credit wait time out   9.3, 13.1
                                  in one tick: 0x006
+``log_tick_probe_*``             twelve probes pair or join snoop answer, CompAck, write     9.3, 13.1
+                                 data, snoop data and RSP, DAT or SNP credit waits of F at
+                                 chosen cycles of one tick interval (middle, both edges,
+                                 the tick cycle, a tick apart, the smallest ``TIMEOUT``,
+                                 two clusters): the bits and line of both fence unit
+                                 entries, the snoop engine's own entry, and every entry
+                                 made logged or counted in ``CNT_SYND_DROPS``
 ``ack_before_timeout``           F sends a held CompAck 1 to 4 cycles before the tick at      9.3
                                  which its wait would time out: no fence, no entry, and
                                  another cluster reads the line without error

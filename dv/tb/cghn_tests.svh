@@ -1639,6 +1639,7 @@
   `include "cghn_tests_logreview.svh"
   `include "cghn_tests_tick.svh"
   `include "cghn_tests_edge.svh"
+  `include "cghn_tests_tickprobe.svh"
 
   // ==========================================================================
   // Dispatch
@@ -1781,6 +1782,18 @@
       "log_tick_snoop":                test_log_tick_snoop();
       "log_tick_write_data":           test_log_tick_write_data();
       "log_tick_dat_credit":           test_log_tick_dat_credit();
+      "log_tick_probe_snoop_ack":      test_log_tick_probe_pair(name, TICKPROBE_SNOOP, TICKPROBE_COMP_ACK);
+      "log_tick_probe_snoop_rsp":      test_log_tick_probe_pair(name, TICKPROBE_SNOOP, TICKPROBE_RSP_CREDIT);
+      "log_tick_probe_ack_rsp":        test_log_tick_probe_pair(name, TICKPROBE_COMP_ACK, TICKPROBE_RSP_CREDIT);
+      "log_tick_probe_wb_snp":         test_log_tick_probe_pair(name, TICKPROBE_WB_DATA, TICKPROBE_SNP_CREDIT);
+      "log_tick_probe_snoop_read":     test_log_tick_probe_pair(name, TICKPROBE_SNOOP, TICKPROBE_READ_ACK);
+      "log_tick_probe_at_once":        test_log_tick_probe_pair(name, TICKPROBE_SNOOP_NOW, TICKPROBE_READ_ACK);
+      "log_tick_probe_data_rsp":       test_log_tick_probe_pair(name, TICKPROBE_SNOOP_DATA, TICKPROBE_RSP_CREDIT);
+      "log_tick_probe_snp_ack":        test_log_tick_probe_pair(name, TICKPROBE_SNP_CREDIT, TICKPROBE_COMP_ACK);
+      "log_tick_probe_three":          test_log_tick_probe_three();
+      "log_tick_probe_two_clusters":   test_log_tick_probe_two_clusters();
+      "log_tick_probe_min_timeout":    test_log_tick_probe_min_timeout();
+      "log_tick_probe_tick_cycle":     test_log_tick_probe_tick_cycle();
       "ack_before_timeout":            test_edge_before_timeout(1'b0);
       "wdat_before_timeout":           test_edge_before_timeout(1'b1);
       default: begin
