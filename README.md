@@ -190,7 +190,8 @@ passed every proof, lint and elaboration of both blocks at every build, the
 home node's 51 mutants marked for CI and the slice's 29, and both coverage
 reports. Of its 1,134 runs 1,124 passed, and ten were the listed known
 failures (`stale_bits_stress`, `ack_before_timeout` and
-`wdat_before_timeout`). The commits after it change documents only.
+`wdat_before_timeout`). The commits after it change documents and add the
+`log_tick_probe_*` tests, whose 56 runs passed in both simulators alone.
 
 ## System cache slice
 
