@@ -410,9 +410,9 @@ each group's by its local grant while the group level settles, and the
 group grant selects last. An index encoder ahead of a 64-input mux missed
 the clock at the full size.
 
-The response unit's queues take their slots from the push bus in every
-cycle in which the slot at the write pointer is free, and only the
-pointer and count wait for the push. The tracker decides its push late in
+The response unit's queues are FIFOs whose free slot at the write pointer
+takes the push bus in every cycle (``WRITE_FREE``), and only the pointer
+and count wait for the push. The tracker decides its push late in
 the cycle, and as a write enable it reached every bit of the slot too
 late.
 

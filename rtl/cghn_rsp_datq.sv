@@ -38,8 +38,6 @@ module cghn_rsp_datq
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned POINTER_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
-  localparam logic [POINTER_W-1:0] LAST_SLOT = POINTER_W'(QUEUE_DEPTH - 1);
   localparam beat_t LAST_BEAT = beat_t'(BEATS - 1);
 
   typedef struct packed {
@@ -58,80 +56,49 @@ module cghn_rsp_datq
     logic   final_resp;
   } beat_header_t;
 
-  dat_entry_t                   push_entry;
-  dat_entry_t                   slot_q       [QUEUE_DEPTH];
-  logic         [POINTER_W-1:0] write_q;
-  logic         [POINTER_W-1:0] read_q;
-  logic         [  COUNT_W-1:0] count_q;
-  logic                         push;
-  logic                         head_valid;
-  dat_entry_t                   head;
-  logic                         head_pop;
-  beat_t                        beat_q;
-  logic                         read_s0;
-  logic                         drop_s0;
-  beat_header_t                 header_s1;
-  dat_flit_t                    flit_s1;
-  logic                         credit_avail;
-  logic                         credit_take;
-  logic                         unpaid_s1;
-  logic                         hold_s1;
-  logic                         release_s1;
-  logic                         done_s1;
-  logic                         send_s1;
-  logic                         pay_s1;
-  logic                         held_q;
+  logic                       head_valid;
+  dat_entry_t                 head;
+  logic                       head_pop;
+  beat_t                      beat_q;
+  logic                       read_s0;
+  logic                       drop_s0;
+  beat_header_t               header_s1;
+  dat_flit_t                  flit_s1;
+  logic                       credit_avail;
+  logic                       credit_take;
+  logic                       unpaid_s1;
+  logic                       hold_s1;
+  logic                       release_s1;
+  logic                       done_s1;
+  logic                       send_s1;
+  logic                       pay_s1;
+  logic                       held_q;
+  // Occupancy is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic         [COUNT_W-1:0] count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Queue
   // ==========================================================================
 
-  assign push_entry = '{
-          txn_id: trk_dat_push_txn,
-          trk_idx: trk_dat_push_idx,
-          grant: trk_dat_push_grant,
-          final_resp: trk_dat_push_final
-      };
-
-  assign rsp_trk_push_ready = count_q != COUNT_W'(QUEUE_DEPTH);
-  assign push = trk_dat_push_valid && rsp_trk_push_ready;
-  assign head_valid = count_q != '0;
-  assign head = slot_q[read_q];
-
-  // The free slot at the write pointer takes the push bus in every cycle,
-  // and only the pointer and count wait for the push, whose valid is decoded
-  // late from the tracker's pick.
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < QUEUE_DEPTH; s++) begin
-      if (rsp_trk_push_ready && (write_q == POINTER_W'(s))) begin
-        slot_q[s] <= push_entry;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_q <= '0;
-    end else if (push) begin
-      write_q <= (write_q == LAST_SLOT) ? '0 : write_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= '0;
-    end else if (head_pop) begin
-      read_q <= (read_q == LAST_SLOT) ? '0 : read_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q <= '0;
-    end else if (push != head_pop) begin
-      count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
-    end
-  end
+  // The push valid is decoded late from the tracker's pick, so the free slot
+  // takes the push bus in every cycle instead of waiting for it.
+  cghn_fifo #(
+      .DEPTH     (QUEUE_DEPTH),
+      .WIDTH     ($bits(dat_entry_t)),
+      .WRITE_FREE(1'b1)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(trk_dat_push_valid),
+      .push_ready(rsp_trk_push_ready),
+      .push_data ({trk_dat_push_txn, trk_dat_push_idx, trk_dat_push_grant, trk_dat_push_final}),
+      .pop_valid (head_valid),
+      .pop_ready (head_pop),
+      .pop_data  (head),
+      .count     (count)
+  );
 
   // ==========================================================================
   // Buffer reads

@@ -43,9 +43,7 @@ module cghn_rsp_rspq
 );
 
   localparam int unsigned TRK_COUNT_W = $clog2(TRK_QUEUE_DEPTH + 1);
-  localparam int unsigned TRK_POINTER_W = (TRK_QUEUE_DEPTH > 1) ? $clog2(TRK_QUEUE_DEPTH) : 1;
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
-  localparam logic [TRK_POINTER_W-1:0] TRK_LAST = TRK_POINTER_W'(TRK_QUEUE_DEPTH - 1);
 
   typedef struct packed {
     resp_kind_e kind;
@@ -63,88 +61,54 @@ module cghn_rsp_rspq
     line_t line;
   } err_entry_t;
 
-  trk_entry_t                     trk_push_entry;
-  trk_entry_t                     trk_slot_q     [TRK_QUEUE_DEPTH];
-  logic       [TRK_POINTER_W-1:0] trk_write_q;
-  logic       [TRK_POINTER_W-1:0] trk_read_q;
-  logic       [  TRK_COUNT_W-1:0] trk_count_q;
-  logic                           trk_push;
-  logic                           trk_head_valid;
-  trk_entry_t                     trk_head;
-  logic                           trk_pop;
-  logic                           err_head_valid;
-  err_entry_t                     err_head;
-  logic                           err_pop;
-  logic                           pick_err_s0;
-  logic                           head_valid_s0;
-  logic                           send_s0;
-  logic                           drop_s0;
-  logic                           prefer_err_q;
-  rsp_flit_t                      flit_s0;
-  logic                           credit_avail;
+  logic                         trk_head_valid;
+  trk_entry_t                   trk_head;
+  logic                         trk_pop;
+  logic                         err_head_valid;
+  err_entry_t                   err_head;
+  logic                         err_pop;
+  logic                         pick_err_s0;
+  logic                         head_valid_s0;
+  logic                         send_s0;
+  logic                         drop_s0;
+  logic                         prefer_err_q;
+  rsp_flit_t                    flit_s0;
+  logic                         credit_avail;
   // Occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic       [  ERR_COUNT_W-1:0] err_count;
+  (* unused *)logic       [TRK_COUNT_W-1:0] trk_count;
+  (* unused *)logic       [ERR_COUNT_W-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Tracker queue
+  // Queues
   // ==========================================================================
 
-  assign trk_push_entry = '{
-          kind: trk_rsp_push_kind,
-          error: trk_rsp_push_error,
-          err: trk_rsp_push_err,
-          txn_id: trk_rsp_push_txn,
-          trk_idx: trk_rsp_push_idx,
-          grant: trk_rsp_push_grant,
-          final_resp: trk_rsp_push_final
-      };
-
-  assign rsp_trk_push_ready = trk_count_q != TRK_COUNT_W'(TRK_QUEUE_DEPTH);
-  assign trk_push = trk_rsp_push_valid && rsp_trk_push_ready;
-  assign trk_head_valid = trk_count_q != '0;
-  assign trk_head = trk_slot_q[trk_read_q];
-
-  // The free slot at the write pointer takes the push bus in every cycle,
-  // and only the pointer and count wait for the push. The push valid is
-  // decoded late from the tracker's pick, and as a write enable it would
-  // have to reach every bit of the slot.
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < TRK_QUEUE_DEPTH; s++) begin
-      if (rsp_trk_push_ready && (trk_write_q == TRK_POINTER_W'(s))) begin
-        trk_slot_q[s] <= trk_push_entry;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_write_q <= '0;
-    end else if (trk_push) begin
-      trk_write_q <= (trk_write_q == TRK_LAST) ? '0 : trk_write_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_read_q <= '0;
-    end else if (trk_pop) begin
-      trk_read_q <= (trk_read_q == TRK_LAST) ? '0 : trk_read_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_count_q <= '0;
-    end else if (trk_push != trk_pop) begin
-      trk_count_q <= trk_push ? trk_count_q + 1'b1 : trk_count_q - 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Error queue
-  // ==========================================================================
+  // The push valid is decoded late from the tracker's pick, so the free slot
+  // takes the push bus in every cycle instead of waiting for it.
+  cghn_fifo #(
+      .DEPTH     (TRK_QUEUE_DEPTH),
+      .WIDTH     ($bits(trk_entry_t)),
+      .WRITE_FREE(1'b1)
+  ) u_trk_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(trk_rsp_push_valid),
+      .push_ready(rsp_trk_push_ready),
+      .push_data({
+        trk_rsp_push_kind,
+        trk_rsp_push_error,
+        trk_rsp_push_err,
+        trk_rsp_push_txn,
+        trk_rsp_push_idx,
+        trk_rsp_push_grant,
+        trk_rsp_push_final
+      }),
+      .pop_valid(trk_head_valid),
+      .pop_ready(trk_pop),
+      .pop_data(trk_head),
+      .count(trk_count)
+  );
 
   cghn_fifo #(
       .DEPTH(ERR_QUEUE_DEPTH),

@@ -124,31 +124,3 @@ bind cghn_rsp_datq cghn_rsp_datq_chk u_cghn_rsp_datq_chk (
     .hn_cl_dat_flit        (hn_cl_dat_flit)
 );
 
-// Response queues keep their own slots, with the FIFO checks
-bind cghn_rsp_rspq cghn_fifo_chk #(
-    .DEPTH(TRK_QUEUE_DEPTH),
-    .WIDTH($bits(trk_head))
-) u_trk_queue_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(trk_rsp_push_valid),
-    .push_ready(rsp_trk_push_ready),
-    .pop_valid (trk_head_valid),
-    .pop_ready (trk_pop),
-    .pop_data  (trk_head),
-    .count     (trk_count_q)
-);
-
-bind cghn_rsp_datq cghn_fifo_chk #(
-    .DEPTH(QUEUE_DEPTH),
-    .WIDTH($bits(head))
-) u_queue_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(trk_dat_push_valid),
-    .push_ready(rsp_trk_push_ready),
-    .pop_valid (head_valid),
-    .pop_ready (head_pop),
-    .pop_data  (head),
-    .count     (count_q)
-);

@@ -3,8 +3,9 @@
 // ============================================================================
 
 module cghn_fifo #(
-    parameter int unsigned DEPTH = 4,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned DEPTH      = 4,
+    parameter int unsigned WIDTH      = 32,
+    parameter bit          WRITE_FREE = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -26,6 +27,7 @@ module cghn_fifo #(
   logic [POINTER_WIDTH-1:0] read_pointer_q;
   logic push_fire;
   logic pop_fire;
+  logic storage_write;
 
   if (DEPTH < 1) begin : g_depth_check
     $error("cghn_fifo needs DEPTH of at least 1");
@@ -43,8 +45,13 @@ module cghn_fifo #(
   // Storage
   // ==========================================================================
 
+  // With WRITE_FREE the free slot at the write pointer takes push_data in
+  // every cycle, and only the pointers and count wait for push_valid, so a
+  // push_valid that settles late drives no write enable.
+  assign storage_write = WRITE_FREE ? push_ready : push_fire;
+
   always_ff @(posedge clk) begin
-    if (push_fire) begin
+    if (storage_write) begin
       storage[write_pointer_q] <= push_data;
     end
   end
