@@ -21,7 +21,7 @@ listed in ``dv/tests/known_fail.list``, so CI reports it without failing.
    * - Item
      - Reason
    * - Cell count
-     - ``make synth`` counts 325,983 cells at the default build against the
+     - ``make synth`` counts 324,638 cells at the default build against the
        plan's 40,000 to 80,000. The tracker entries, the per-cluster snoop
        send ports and the per-cluster data queues take most of them
        (microarchitecture section 10). The per-cluster picks of the line of

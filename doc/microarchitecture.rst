@@ -591,19 +591,19 @@ unit are listed as between units. The total is the cell count that
 =========================  =========  ========  ======
 Unit                           Cells     Flops  Macros
 =========================  =========  ========  ======
-Ingress checker               47,241    12,503       0
-Transaction tracker          103,453    11,723       0
-Snoop filter                  13,783     1,666      12
-Snoop engine                  98,927    11,243       0
-Scrubber                       4,339       966       0
-Memory port                   20,193     5,074       0
-Data buffer                    6,226        42       8
-Response return               13,396     3,714       0
-Fence and error control       14,727     1,487       0
+Ingress checker               47,219    12,503       0
+Transaction tracker          102,986    11,723       0
+Snoop filter                  13,795     1,666      12
+Snoop engine                  98,446    11,243       0
+Scrubber                       4,331       966       0
+Memory port                   20,493     5,074       0
+Data buffer                    6,082        42       8
+Response return               13,344     3,714       0
+Fence and error control       14,255     1,487       0
 Registers                      2,703       362       0
 Reset synchronizer                 4         2       0
-Between units                    991         0       0
-Total                        325,983    48,782      20
+Between units                    980         0       0
+Total                        324,638    48,782      20
 =========================  =========  ========  ======
 
 The tracker entries and the snoop engine's entries and send ports take 62% of

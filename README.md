@@ -146,13 +146,13 @@ otherwise (seed 1 for the simulations). `doc/known_issues.rst` lists every miss 
 | Silent cluster fenced | within 4,096 cycles | 940 cycles | `make measure` (`silent_cluster`) |
 | Healthy snoop wait beside a cluster short of SNP credits, idle block | bound of section 7.4 | within the bound | `make test` (`snoop_wait`, `snoop_wait_ports`) |
 | Healthy snoop wait beside a cluster keeping its SNP credits back, under traffic | rule of section 7.4 | within the rule | `make test` (`snoop_withhold_traffic`) |
-| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +115.4 ps | `make synth` |
-| Cells at the default build | | 325,983 | `make synth` |
-| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 1,068.0 ps and 1,413.2 ps | `make pnr` |
-| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 39.5 ps and 19.4 ps | `make pnr` |
-| Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 1,068.0 ps and 1,413.2 ps | `make pnr` |
-| Layout, 16-entry tracker: output hold slack, slow and fast corner | 0 ps or more | 77.7 ps and 26.0 ps | `make pnr` |
-| Layout, 16-entry tracker: hold buffers | | 515 | `make pnr` |
+| Worst setup slack at 333 MHz, slow corner | 0 ps or more | +118.6 ps | `make synth` |
+| Cells at the default build | | 324,638 | `make synth` |
+| Layout, 16-entry tracker: setup slack, slow and fast corner | 0 ps or more | 1,082.1 ps and 1,434.6 ps | `make pnr` |
+| Layout, 16-entry tracker: hold slack, slow and fast corner | 0 ps or more | 46.5 ps and 21.0 ps | `make pnr` |
+| Layout, 16-entry tracker: input setup slack, slow and fast corner | 0 ps or more | 1,098.6 ps and 1,434.6 ps | `make pnr` |
+| Layout, 16-entry tracker: output hold slack, slow and fast corner | 0 ps or more | 91.0 ps and 29.5 ps | `make pnr` |
+| Layout, 16-entry tracker: hold buffers | | 1,099 | `make pnr` |
 | Layout: unrouted nets, router DRC violations, ports without min and max delays | 0 | 0 | `make pnr` |
 | Routed netlist equal to synthesized netlist | proved | proved | `make pnr` |
 | Synthesized netlist equal to RTL | proved | proved | `make pnr` |
@@ -168,13 +168,13 @@ uncertainty (50 ps and 10 ps) and counts every port delay from the
 neighbours' clock, which is taken to reach their registers when this
 block's clock reaches its own, at each corner (`doc/interface.rst`, section
 4.1). The layout references the port delays to a clock pin of the block's
-tree, where the clock arrived 342 to 364 ps after the edge at the slow
-corner and 202 to 215 ps at the fast one. Synthesis, which has no tree,
+tree, where the clock arrived 359 to 386 ps after the edge at the slow
+corner and 217 to 233 ps at the fast one. Synthesis, which has no tree,
 takes them from a virtual clock at the registers. Both proofs of the run in
 the table passed within a wall budget of 2,400 s
 (`make pnr LEC_WALL_SECONDS=2400`), and `make gates` passed on that
 netlist. The layout's synthesis of the 16-entry tracker build counted
-161,219 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
+161,267 cells. `tools/pnr_hold.sh` runs the layout only to the clock tree
 for a hold report (`syn/layout_hold_report.tcl`). It is outside the build
 and CI, runs at commit 8d67e86 or later with that commit's layout
 configuration, and was not run on the present RTL, whose layout needs no
