@@ -402,6 +402,17 @@ module tb_cghn_fence;
     @(negedge clk);
   endtask
 
+  // Checks a timeout entry and the fence entry after it, both with one
+  // identifier and line, and that no entry follows them
+  task automatic expect_fence_pair(input int c, input logic [11:0] ident, input line_t line,
+                                   input string what);
+    expect_entry(SYN_TIMEOUT, c, ident, line, {what, ": timeout entry"});
+    expect_entry(SYN_FENCE, c, ident, line, {what, ": fence entry"});
+    if (fen_reg_synd_valid) begin
+      fail({what, ": a third log entry"});
+    end
+  endtask
+
   task automatic join_cluster(input int c);
     cl_hn_coh_req[c] = 1'b0;
     cycles(2);
@@ -880,13 +891,7 @@ module tb_cghn_fence;
       fail($sformatf("error response credit timeout: %0d of 1 error flits sent", errors_sent));
     end
     cycles(4);
-    expect_entry(SYN_TIMEOUT, 0, 12'h004, line_t'(32'h0004_0B00),
-                 "error response credit timeout: timeout entry");
-    expect_entry(SYN_FENCE, 0, 12'h004, line_t'(32'h0004_0B00),
-                 "error response credit timeout: fence entry");
-    if (fen_reg_synd_valid) begin
-      fail("error response credit timeout: a third log entry");
-    end
+    expect_fence_pair(0, 12'h004, line_t'(32'h0004_0B00), "error response credit timeout");
 
     // The response unit raises a credit timeout in the cycle after its tick,
     // with the line of the response's tracker entry. A wait that starts just
@@ -917,13 +922,7 @@ module tb_cghn_fence;
     trk_fen_timeout[1] = 1'b0;
     expect_state(1, COH_FENCED, "credit and CompAck in one tick");
     cycles(4);
-    expect_entry(SYN_TIMEOUT, 1, 12'h006, line_t'(32'h0002_0001),
-                 "credit and CompAck in one tick: timeout entry");
-    expect_entry(SYN_FENCE, 1, 12'h006, line_t'(32'h0002_0001),
-                 "credit and CompAck in one tick: fence entry");
-    if (fen_reg_synd_valid) begin
-      fail("credit and CompAck in one tick: a third log entry");
-    end
+    expect_fence_pair(1, 12'h006, line_t'(32'h0002_0001), "credit and CompAck in one tick");
 
     // So does a snoop answer timeout, with the snoop's line
     unfence_after_reset(3);
@@ -936,13 +935,7 @@ module tb_cghn_fence;
     snp_fen_timeout[3] = 1'b0;
     expect_state(3, COH_FENCED, "credit and snoop in one tick");
     cycles(4);
-    expect_entry(SYN_TIMEOUT, 3, 12'h005, line_t'(32'h0001_0003),
-                 "credit and snoop in one tick: timeout entry");
-    expect_entry(SYN_FENCE, 3, 12'h005, line_t'(32'h0001_0003),
-                 "credit and snoop in one tick: fence entry");
-    if (fen_reg_synd_valid) begin
-      fail("credit and snoop in one tick: a third log entry");
-    end
+    expect_fence_pair(3, 12'h005, line_t'(32'h0001_0003), "credit and snoop in one tick");
 
     // The line is that of the response that waited at the tick, not of a
     // tracker response that reaches the queue head in the tick cycle
@@ -993,13 +986,7 @@ module tb_cghn_fence;
     @(negedge clk);
     expect_state(2, COH_FENCED, "timeout beside a UD grant");
     cycles(4);
-    expect_entry(SYN_TIMEOUT, 2, 12'h004, line_t'(32'h0005_000A),
-                 "timeout beside a UD grant: timeout entry");
-    expect_entry(SYN_FENCE, 2, 12'h004, line_t'(32'h0005_000A),
-                 "timeout beside a UD grant: fence entry");
-    if (fen_reg_synd_valid) begin
-      fail("timeout beside a UD grant: a third log entry");
-    end
+    expect_fence_pair(2, 12'h004, line_t'(32'h0005_000A), "timeout beside a UD grant");
 
     // A UD grant fences in its own cycle, which can be a tick cycle. A
     // CompAck wait of that tick arrives in the cycle after and joins the
