@@ -184,14 +184,12 @@ ECO or metal change.
 90, max 90) on the present RTL. Its four-state runs and the slice's list
 were not run (`doc/known_issues.rst`).
 
-`make ci` on a clean clone of 6576a7f (the present RTL) with an empty home
-folder took 47 minutes on the 8-core machine, beside other simulations. It
-passed every proof, lint and elaboration of both blocks at every build, the
-home node's 51 mutants marked for CI and the slice's 29, and both coverage
-reports. Of its 1,134 runs 1,124 passed, and ten were the listed known
-failures (`stale_bits_stress`, `ack_before_timeout` and
-`wdat_before_timeout`). The commits after it change documents and add the
-`log_tick_probe_*` tests, whose 56 runs passed in both simulators alone.
+`make ci` on a clean clone of 243e991 (the present RTL and tests) with an
+empty home folder took 30 minutes on the 8-core machine. It passed every
+proof, lint and elaboration of both blocks at every build, the home node's
+51 mutants marked for CI and the slice's 29, and both coverage reports. Of
+its 1,190 runs 1,180 passed, and ten were the listed known failures
+(`stale_bits_stress`, `ack_before_timeout` and `wdat_before_timeout`).
 
 ## System cache slice
 
